@@ -1,0 +1,82 @@
+module kc_fifo_chk #(
+    parameter  int WIDTH   = 8,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [WIDTH-1:0] in_data,
+
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data,
+
+    input logic [COUNT_W-1:0] space,
+    input logic [COUNT_W-1:0] count
+);
+
+  localparam logic [COUNT_W-1:0] CountFull = COUNT_W'(DEPTH);
+
+  logic chk_live;
+  logic push;
+  logic pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_live <= 1'b0;
+    end else begin
+      chk_live <= 1'b1;
+    end
+  end
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!chk_live) !$isunknown(
+      {in_ready, out_valid, count, space}
+  ));
+
+  // fill level
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!chk_live) count <= CountFull);
+
+  a_space_count :
+  assert property (@(posedge clk) disable iff (!chk_live) space == CountFull - count);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!chk_live) 1'b1 |=> count == $past(
+      count
+  ) + COUNT_W'($past(
+      push
+  )) - COUNT_W'($past(
+      pop
+  )));
+
+  // no overflow or underflow
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!chk_live) push |-> count < CountFull);
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!chk_live) pop |-> count != '0);
+
+  a_out_valid_count :
+  assert property (@(posedge clk) disable iff (!chk_live) out_valid == (count != '0));
+
+  // valid held until ready on both sides
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+
+  a_in_held :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ));
+
+endmodule
