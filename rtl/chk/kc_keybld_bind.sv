@@ -1,0 +1,20 @@
+bind kc_keybld kc_keybld_chk u_keybld_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .pv_enable               (pv_enable),
+    .pv_valid                (pv_valid),
+    .pv_profile              (pv_profile),
+    .pv_tag                  (pv_tag),
+    .upd_keybld_epoch        (upd_keybld_epoch),
+    .tmem_keybld_init_done   (tmem_keybld_init_done),
+    .host_keybld_prof_we     (host_keybld_prof_we),
+    .host_keybld_prof_addr   (host_keybld_prof_addr),
+    .keybld_profile_s2       (keybld_profile_s2),
+    .keybld_all_meta_s4      (keybld_all_meta_s4),
+    .keybld_all_init_s4      (keybld_all_init_s4),
+    .keybld_em_key_s4        (keybld_em_key_s4),
+    .keybld_lpm_key_s4       (keybld_lpm_key_s4),
+    .keybld_acl_key_s4       (keybld_acl_key_s4),
+    .keybld_res_range_hits_s4(keybld_res_range_hits_s4),
+    .keybld_res_enables_s4   (keybld_res_enables_s4)
+);
