@@ -1,0 +1,133 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it, each working concrete cases through it
+step by step. Every fault they could show is listed here with its fix and the test or run that covers it. A second
+review of the plan added the cases R2-1 to R2-5. A row whose test is not written yet says so, and the README's
+known-issues list carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A rehash clears a row's old slots into stash copies and then cannot place one entry. It either never yields, or
+       a delete of a moved key marks only the stash copy and the new copy comes back when the cursor advances.
+     - high
+     - Rehash writes new-generation copies of every old entry of the cursor row, advances the cursor, waits a drain
+       and only then clears the old copies. A failed placement erases the unreachable copies and pauses at the row
+       boundary. Rehash uses no stash copies.
+     - Not built yet (rehash).
+   * - DR-2
+     - With one row per way, 144-bit keys form a two-choice table of two-entry buckets whose load limit is about
+       89.7%, below the 90% fill target.
+     - high
+     - Each seed gives a row and two banks of its way, four candidate buckets per key. Narrow entries are compacted
+       inside a row to free an aligned pair.
+     - Four candidate buckets: ``em_basic``, ``stash_overflow``. Compaction and fill runs not built yet.
+   * - DR-3
+     - An insert into a row with an uncorrectable neighbour re-encodes the mis-decoded neighbour with valid check
+       bits, so lookups return a clean wrong entry.
+     - high
+     - Unchanged slots are written back corrected when correctable and as their raw codeword when uncorrectable.
+       Only the audit clears an uncorrectable slot.
+     - ``tmem`` unit test (poison and write-back cases), ``ecc_inject``.
+   * - DR-4
+     - A sorted overflow array shifts entries, so settle and abort rewrite the wrong index and a lookup reads fields
+       of a shifted rule. A reused stash entry has the same hazard.
+     - high
+     - Overflow entries stay at fixed positions and a pipelined tree picks the winner. Flop arrays are settled in
+       parallel. A lookup samples every field of a flop entry in the cycle that compares it.
+     - Stash: ``em_random``, ``stash_overflow``. ACL overflow array not built yet.
+   * - DR-5
+     - A single hot flow keeps one sub-bank busy, so the init sweep after a reset in mid-traffic never ends, and a
+       write to that row never gets a grant.
+     - high
+     - The lookup pipe reads no table memory during the sweep. A maintenance read of the row a lookup reads shares
+       that read, and a maintenance write to it takes the port and forwards its data to the lookup.
+     - ``init_sweep_line_rate``, ``hot_flow_same_row``, ``reset_mid_traffic``, ``tmem`` unit test.
+   * - DR-6
+     - A standalone delete of an unknown key commits before the previous transaction has settled, so three epochs
+       are in the pipe and parity tags invert.
+     - high
+     - No command starts before the previous settle ends. A command that changed nothing does not raise the epoch.
+     - ``empty_after_commit``, Murphi model ``kc_commit.m``.
+   * - DR-7
+     - Settle reads one row for two pending slots back to back. Both reads return the old row and the second write
+       undoes the first.
+     - high
+     - The log lists rows and settle rewrites every pending slot of a row in one read-modify-write. The maintenance
+       path holds a read of a row with a write in flight.
+     - ``settle_same_row``, ``tmem`` unit test (back-to-back writes of one row), Murphi model ``kc_pipe.m``.
+   * - DR-8
+     - A cuckoo move's stash copy is still live when the next command deletes the key, so one copy survives.
+     - high
+     - Every move copy is freed, one drain after the move, before the next command starts.
+     - Murphi model ``kc_commit.m``. Cuckoo moves not built yet.
+   * - DR-9
+     - Hit and age updates and profile writes on single-port memories starve a hot flow's hit updates and never get
+       a cycle for profile writes.
+     - high
+     - Hit/age arrays and key profiles use one-read one-write register files. Hit sets come first through a
+       forwarding read-modify-write pipe, and the aging scan waits.
+     - ``profile_rewrite``, ``counters`` (``HIT_DROPS``). Aging scan not built yet.
+   * - DR-10
+     - One L1 entry per VRF and family exhausts the 512 L1 entries at about 0.5% of capacity with many VRFs.
+     - high
+     - The LPM key is VRF then address, and L1 pivots shorter than the VRF span several VRFs. The split policy is
+       tried in a C++ allocator model first.
+     - Not built yet (ALPM).
+   * - DR-11
+     - One stage held the L2 ECC check, pivot compare, 32-way select and L3 address, about 4.5 add delays against 2.
+     - medium
+     - L2 gets four stages, L3 four, the fallback and resolver three. The latency is 22 cycles.
+     - Latency check in every top-level test. ALPM stages not built yet.
+   * - DR-12
+     - The fill and update-rate runs need 24 to 28 million cycles, which do not fit the CI time as one serial job.
+     - medium
+     - Fill inserts are batched in large transactions, target runs are parallel make jobs, and the model keeps an
+       undo log per epoch.
+     - Undo log: every top-level test. Fill runs not built yet.
+   * - DR-13
+     - Sixteen one-bank ACL groups of 256 rules overflow about 800 rules into a 256-entry array.
+     - medium
+     - ACL banks hold 128 rows, 8,192 slots for 4K rules. The specification states capacity per group layout.
+     - Not built yet (ACL).
+   * - R2-1
+     - After heavy route churn every L1 entry holds one route, so routes of a new VRF fall under one VRF-spanning
+       entry and fail with table full at about 1,000 routes.
+     - high
+     - Open. To be settled with the ALPM split policy: underfilled buckets and pairs merge into their parents by the
+       same copy-on-write, and a fill run starts after heavy deletion.
+     - Not built yet (ALPM).
+   * - R2-2
+     - A cuckoo chain leaves an entry only in the stash while its old slot is overwritten. With the stash compared
+       one stage before the row read, a lookup can find it in neither place.
+     - high
+     - The stash is compared in the cycle after the bucket read, which sees the stash as it was at the read's clock
+       edge, so stash and buckets form one snapshot.
+     - Murphi model ``kc_pipe.m`` (the earlier compare fails there). Top-level test waits for cuckoo moves.
+   * - R2-3
+     - The audit clears an uncorrectable route slot, but defaults copied from that route keep forwarding part of its
+       range after the route is withdrawn.
+     - high
+     - To be specified with the audit: clearing a route slot recomputes every default that could have come from its
+       bucket and publishes the change in one commit.
+     - Not built yet (audit, ALPM).
+   * - R2-4
+     - With 16 groups of one bank each, unequal groups (15 of 200 rules and one of 1,096) cannot hold 4K rules.
+     - medium
+     - To be settled with the ACL engine.
+     - Not built yet (ACL).
+   * - R2-5
+     - A parse vector offered while the reset synchronizer still holds the pipe is lost without a sign, and the plan
+       both allows and forbids AXI4-Lite status reads during the init sweep.
+     - medium
+     - The ``pv_ready`` output shows when the pipe leaves reset, and ``pv_valid`` is ignored before. Reads of
+       ``ID``, ``VERSION`` and ``STATUS`` are accepted during the sweep and every other AXI4-Lite access waits.
+     - ``reset_mid_traffic``.
