@@ -1,0 +1,11 @@
+--top-module kc_upd_em_tb
+rtl/common/kc_pkg.sv
+rtl/upd/kc_upd_em.sv
+rtl/upd/kc_upd_ctrl.sv
+rtl/chk/kc_upd_ctrl_chk.sv
+rtl/chk/kc_upd_em_chk.sv
+rtl/chk/kc_upd_bind.sv
+dv/unit/upd_em/kc_upd_em_tb_pkg.sv
+dv/unit/upd_em/kc_upd_em_tb_mem.sv
+dv/unit/upd_em/kc_upd_em_tb_stash.sv
+dv/unit/upd_em/kc_upd_em_tb.sv

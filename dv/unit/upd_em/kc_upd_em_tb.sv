@@ -1,0 +1,1413 @@
+module kc_upd_em_tb;
+
+  import kc_pkg::*;
+  import kc_upd_em_tb_pkg::*;
+
+  import "DPI-C" function void exit(input int code);
+
+  parameter int LOG_DEPTH = TXN_LOG_DEPTH;
+  parameter longint unsigned SEED = 1;
+  parameter int RANDOM_OPS = 4000;
+
+  localparam int HISTORY = LOOKUP_LATENCY + 1;
+  localparam int WATCHDOG_CYCLES = 50000;
+  localparam int POOL_NARROW = 500;
+  localparam int POOL_WIDE = 500;
+
+  typedef struct {
+    kc_em_hit_loc_t loc;
+    logic           wide;
+  } tb_clear_t;
+
+  logic                                                clk;
+  logic                                                rst_n;
+  logic                                                init_done;
+
+  logic                                                cmd_valid;
+  logic                                                cmd_ready;
+  logic            [                  AXIS_DATA_W-1:0] cmd_data;
+  logic                                                cmd_last;
+
+  logic                                                rcpt_valid;
+  logic                                                rcpt_ready;
+  logic            [                  AXIS_DATA_W-1:0] rcpt_data;
+  logic                                                rcpt_last;
+  logic            [$clog2(RCPT_FIFO_DEPTH + 1) - 1:0] rcpt_space;
+
+  logic            [                      EPOCH_W-1:0] epoch;
+  logic            [                              1:0] seed_we;
+  logic            [                       SEED_W-1:0] seed_wdata;
+  logic            [                       SEED_W-1:0] seed_a;
+  logic            [                       SEED_W-1:0] seed_b;
+  logic                                                gen_a;
+  logic                                                gen_b;
+  logic                                                rehash_active;
+  logic                                                rehash_way;
+  logic            [                       SEED_W-1:0] rehash_seed;
+  logic            [                     EM_ROW_W-1:0] rehash_cursor;
+
+  logic                                                mnt_req            [EM_BANKS];
+  logic                                                mnt_write          [EM_BANKS];
+  logic            [                     EM_ROW_W-1:0] mnt_row            [EM_BANKS];
+  logic            [                     EM_SLOTS-1:0] mnt_wmask          [EM_BANKS];
+  kc_em_row_t                                          mnt_wdata          [EM_BANKS];
+  logic                                                mnt_gnt            [EM_BANKS];
+  logic                                                mnt_rvalid         [EM_BANKS];
+  kc_em_row_t                                          mnt_rdata          [EM_BANKS];
+  logic            [                     EM_SLOTS-1:0] mnt_rerr           [EM_BANKS];
+  logic                                                mnt_wdone          [EM_BANKS];
+
+  logic                                                stash_we;
+  logic            [                  STASH_IDX_W-1:0] stash_idx;
+  kc_stash_entry_t                                     stash_entry;
+  logic                                                stash_settle;
+  logic                                                stash_abort;
+  kc_stash_entry_t                                     stash_entries      [ STASH_N];
+
+  logic                                                clr_valid;
+  kc_em_hit_loc_t                                      clr_loc;
+  logic                                                clr_wide;
+
+  logic                                                busy;
+  logic                                                txn_open;
+  logic            [                             15:0] em_count;
+  logic                                                evt_command;
+  logic            [                      RCODE_N-1:0] evt_receipt_code;
+  logic                                                evt_commit;
+  logic                                                evt_abort;
+
+  // test state
+  tb_model                                             model;
+  tb_rng                                               stim_rng;
+  tb_rng                                               bp_rng;
+  tb_beat_t                                            beat_q             [       $];
+  tb_expect                                            exp_q              [       $];
+  tb_clear_t                                           clear_q            [       $];
+  logic            [                EM_KEY_WIDE_W-1:0] pool_key           [       $];
+  bit                                                  pool_wide          [       $];
+  logic            [                      EPOCH_W-1:0] epoch_hist         [ HISTORY];
+
+  int unsigned                                         pass_count;
+  int unsigned                                         fail_count;
+  int unsigned                                         issued;
+  int unsigned                                         received;
+  int unsigned                                         commits_expected;
+  int unsigned                                         code_expected      [ RCODE_N];
+  int unsigned                                         command_events;
+  int unsigned                                         commit_events;
+  int unsigned                                         code_events        [ RCODE_N];
+  int unsigned                                         mem_write_mark;
+  int unsigned                                         stash_write_mark;
+  int unsigned                                         stash_settle_mark;
+  int unsigned                                         cycle;
+  int unsigned                                         seen_stash_add;
+  int unsigned                                         seen_wide_add;
+  int unsigned                                         seen_narrow_add;
+  int unsigned                                         seen_modify;
+  int unsigned                                         seen_stash_old;
+  int unsigned                                         seen_two_rows;
+  int unsigned                                         seen_same_row;
+  int unsigned                                         seen_identical;
+  int unsigned                                         seen_other_lane;
+  bit                                                  seen_bad           [string];
+  bit                                                  inactive_ok;
+  bit                                                  stream_ok;
+  logic                                                rcpt_valid_prev;
+  logic                                                rcpt_ready_prev;
+  logic            [                  AXIS_DATA_W-1:0] rcpt_data_prev;
+  logic            [$clog2(RCPT_FIFO_DEPTH + 1) - 1:0] rcpt_space_prev;
+  logic            [                             15:0] cookie;
+
+  int unsigned                                         valid_percent;
+  int unsigned                                         ready_percent;
+  int unsigned                                         space_zero_percent;
+  int unsigned                                         grant_percent;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  kc_upd_ctrl #(
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tmem_all_init_done    (init_done),
+      .cmd_upd_valid         (cmd_valid),
+      .cmd_upd_ready         (cmd_ready),
+      .cmd_upd_data          (cmd_data),
+      .cmd_upd_last          (cmd_last),
+      .upd_rcpt_valid        (rcpt_valid),
+      .upd_rcpt_ready        (rcpt_ready),
+      .upd_rcpt_data         (rcpt_data),
+      .upd_rcpt_last         (rcpt_last),
+      .rcpt_fifo_space       (rcpt_space),
+      .upd_all_epoch         (epoch),
+      .host_upd_seed_we      (seed_we),
+      .host_upd_seed_wdata   (seed_wdata),
+      .upd_all_seed_a        (seed_a),
+      .upd_all_seed_b        (seed_b),
+      .upd_em_gen_a          (gen_a),
+      .upd_em_gen_b          (gen_b),
+      .upd_em_rehash_active  (rehash_active),
+      .upd_em_rehash_way     (rehash_way),
+      .upd_em_rehash_seed    (rehash_seed),
+      .upd_em_rehash_cursor  (rehash_cursor),
+      .upd_tmem_em_mnt_req   (mnt_req),
+      .upd_tmem_em_mnt_write (mnt_write),
+      .upd_tmem_em_mnt_row   (mnt_row),
+      .upd_tmem_em_mnt_wmask (mnt_wmask),
+      .upd_tmem_em_mnt_wdata (mnt_wdata),
+      .tmem_upd_em_mnt_gnt   (mnt_gnt),
+      .tmem_upd_em_mnt_rvalid(mnt_rvalid),
+      .tmem_upd_em_mnt_rdata (mnt_rdata),
+      .tmem_upd_em_mnt_rerr  (mnt_rerr),
+      .tmem_upd_em_mnt_wdone (mnt_wdone),
+      .upd_stash_we          (stash_we),
+      .upd_stash_idx         (stash_idx),
+      .upd_stash_entry       (stash_entry),
+      .upd_stash_settle      (stash_settle),
+      .upd_stash_abort       (stash_abort),
+      .stash_upd_entries     (stash_entries),
+      .upd_hitmem_clr_valid  (clr_valid),
+      .upd_hitmem_clr_loc    (clr_loc),
+      .upd_hitmem_clr_wide   (clr_wide),
+      .upd_host_busy         (busy),
+      .upd_host_txn_open     (txn_open),
+      .upd_host_em_count     (em_count),
+      .upd_host_command      (evt_command),
+      .upd_host_receipt_code (evt_receipt_code),
+      .upd_host_commit       (evt_commit),
+      .upd_host_abort        (evt_abort)
+  );
+
+  kc_upd_em_tb_mem #(
+      .SEED(SEED + 1)
+  ) u_mem (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .grant_percent         (grant_percent),
+      .upd_tmem_em_mnt_req   (mnt_req),
+      .upd_tmem_em_mnt_write (mnt_write),
+      .upd_tmem_em_mnt_row   (mnt_row),
+      .upd_tmem_em_mnt_wmask (mnt_wmask),
+      .upd_tmem_em_mnt_wdata (mnt_wdata),
+      .tmem_upd_em_mnt_gnt   (mnt_gnt),
+      .tmem_upd_em_mnt_rvalid(mnt_rvalid),
+      .tmem_upd_em_mnt_rdata (mnt_rdata),
+      .tmem_upd_em_mnt_rerr  (mnt_rerr),
+      .tmem_upd_em_mnt_wdone (mnt_wdone)
+  );
+
+  kc_upd_em_tb_stash u_stash (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .upd_stash_we     (stash_we),
+      .upd_stash_idx    (stash_idx),
+      .upd_stash_entry  (stash_entry),
+      .upd_stash_settle (stash_settle),
+      .upd_stash_abort  (stash_abort),
+      .stash_upd_entries(stash_entries)
+  );
+
+  // results
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      pass_count++;
+    end else begin
+      fail_count++;
+      $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void finish_run();
+    check(model.errors == 0, $sformatf("model found %0d internal errors", model.errors));
+    $display("%0d passed, %0d failed", pass_count, fail_count);
+    exit((fail_count == 0) ? 0 : 1);
+  endfunction
+
+  // command stream driver
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      cmd_data  <= '0;
+      cmd_last  <= 1'b0;
+    end else begin
+      bit take;
+      take = cmd_valid && cmd_ready;
+      if (take) void'(beat_q.pop_front());
+      if (!cmd_valid || take) begin
+        if ((beat_q.size() > 0) && bp_rng.chance(valid_percent)) begin
+          cmd_valid <= 1'b1;
+          cmd_last  <= beat_q[0][AXIS_DATA_W];
+          cmd_data  <= beat_q[0][AXIS_DATA_W-1:0];
+        end else begin
+          cmd_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // receipt backpressure
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcpt_ready <= 1'b0;
+      rcpt_space <= '0;
+    end else begin
+      rcpt_ready <= bp_rng.chance(ready_percent);
+      rcpt_space <= bp_rng.chance(
+          space_zero_percent
+      ) ? '0 : ($bits(
+          rcpt_space
+      ))'(bp_rng.below(
+          RCPT_FIFO_DEPTH + 1
+      ));
+    end
+  end
+
+  // lookup-side view of one key, as a lookup of the given parity would see it
+  function automatic void lookup(tb_expect e, logic parity, output int hits,
+                                 output tb_value_t value);
+    hits  = 0;
+    value = '0;
+    for (int c = 0; c < EM_CAND; c++) begin
+      logic [EM_BANK_IDX_W-1:0] b;
+      logic [EM_ROW_W-1:0] r;
+      bit usable[EM_SLOTS];
+      b = e.cand_bank[c];
+      r = e.cand_row[c];
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        kc_em_slot_t x;
+        x = u_mem.slots[b][r][s];
+        usable[s] = !u_mem.poison[b][r][s] && tb_visible(x.state, x.tag, parity) && !x.gen;
+      end
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        kc_em_slot_t x;
+        kc_em_slot_t y;
+        x = u_mem.slots[b][r][s];
+        if (!e.cmd.wide && usable[s] && !x.wide && !x.upper && (x.key == e.cmd.key[71:0])) begin
+          hits++;
+          value = '{result: x.result, is_static: x.is_static};
+        end
+        if (e.cmd.wide && ((s % 2) == 0)) begin
+          y = u_mem.slots[b][r][s+1];
+          if (usable[s] && usable[s+1] && x.wide && !x.upper && y.wide && y.upper &&
+              (x.key == e.cmd.key[143:72]) && (y.key == e.cmd.key[71:0])) begin
+            hits++;
+            value = '{result: x.result, is_static: x.is_static};
+          end
+        end
+      end
+    end
+    for (int i = 0; i < STASH_N; i++) begin
+      kc_stash_entry_t x;
+      x = u_stash.entries[i];
+      if (tb_visible(
+              x.state, x.tag, parity
+          ) && (x.wide == e.cmd.wide) && (x.key == e.cmd.key)) begin
+        hits++;
+        value = '{result: x.result, is_static: x.is_static};
+      end
+    end
+  endfunction
+
+  // every epoch still in the pipe must see exactly its own table
+  function automatic void observe(tb_expect e);
+    bit seen_before;
+    bit seen_after;
+    int hits;
+    tb_value_t value;
+    seen_before = 1'b0;
+    seen_after  = 1'b0;
+    for (int i = 0; i < HISTORY; i++) begin
+      if (epoch_hist[i] == e.epoch_before) begin
+        seen_before = 1'b1;
+      end else if (e.commit && (epoch_hist[i] == e.epoch_before + 1'b1)) begin
+        seen_after = 1'b1;
+      end else if (!e.observe_failed) begin
+        e.observe_failed = 1'b1;
+        $display("OBSERVE [cycle %0d] epoch %0d in flight during command at epoch %0d", cycle,
+                 epoch_hist[i], e.epoch_before);
+      end
+    end
+    if (seen_before) begin
+      lookup(e, e.epoch_before[0], hits, value);
+      if (!e.observe_failed && ((hits != int'(e.old_present)) ||
+                                (e.old_present && (value != e.old_value)))) begin
+        e.observe_failed = 1'b1;
+        $display("OBSERVE [cycle %0d] %s key %h at epoch %0d: %0d hits, value %h, expected %0d %h",
+                 cycle, e.cmd.label, e.cmd.key, e.epoch_before, hits, value, e.old_present,
+                 e.old_value);
+      end
+    end
+    if (seen_after) begin
+      lookup(e, !e.epoch_before[0], hits, value);
+      if (!e.observe_failed && ((hits != int'(e.new_present)) ||
+                                (e.new_present && (value != e.new_value)))) begin
+        e.observe_failed = 1'b1;
+        $display("OBSERVE [cycle %0d] %s key %h at epoch %0d: %0d hits, value %h, expected %0d %h",
+                 cycle, e.cmd.label, e.cmd.key, e.epoch_after, hits, value, e.new_present,
+                 e.new_value);
+      end
+    end
+  endfunction
+
+  function automatic void check_receipt();
+    kc_rcpt_hdr_t hdr;
+    tb_expect     e;
+    int unsigned  mem_writes;
+    int unsigned  stash_writes;
+    int unsigned  stash_settles;
+    bit           rows_ok;
+    bit           stash_ok;
+    hdr = kc_rcpt_hdr_t'(rcpt_data);
+    if (exp_q.size() == 0) begin
+      check(1'b0, $sformatf("receipt %h with no command outstanding", rcpt_data));
+      return;
+    end
+    e = exp_q.pop_front();
+    received++;
+
+    check(
+        (hdr.opcode == kc_opcode_e'(e.cmd.opcode)) && (hdr.code == e.code) &&
+          (hdr.cookie == e.cmd.cookie) && (hdr.epoch == e.epoch_after) && (hdr.info == '0) &&
+          rcpt_last,
+        $sformatf(
+        "receipt of %s cookie %h: got op %h code %0d cookie %h epoch %0d, expected op %h code %0d epoch %0d",
+        e.cmd.label,
+        e.cmd.cookie,
+        hdr.opcode,
+        hdr.code,
+        hdr.cookie,
+        hdr.epoch,
+        e.cmd.opcode,
+        e.code,
+        e.epoch_after
+        ));
+    check(em_count == 16'(e.em_count), $sformatf("em_count %0d, expected %0d", em_count, e.em_count
+          ));
+    if (e.observe) begin
+      check(!e.observe_failed, $sformatf("lookup view of %s key %h", e.cmd.label, e.cmd.key));
+    end
+
+    // writes issued for this command only
+    mem_writes        = u_mem.write_count - mem_write_mark;
+    stash_writes      = u_stash.write_count - stash_write_mark;
+    stash_settles     = u_stash.settle_count - stash_settle_mark;
+    mem_write_mark    = u_mem.write_count;
+    stash_write_mark  = u_stash.write_count;
+    stash_settle_mark = u_stash.settle_count;
+    if (!e.skip_phys) begin
+      check(mem_writes == (e.commit ? 2 * e.rows : 0), $sformatf(
+            "%s cookie %h: %0d row writes, expected %0d",
+            e.cmd.label,
+            e.cmd.cookie,
+            mem_writes,
+            e.commit ? 2 * e.rows : 0
+            ));
+    end
+    check((stash_writes == e.stash_writes) && (stash_settles == (e.commit ? 1 : 0)), $sformatf(
+          "%s cookie %h: %0d stash writes and %0d settles, expected %0d and %0d",
+          e.cmd.label,
+          e.cmd.cookie,
+          stash_writes,
+          stash_settles,
+          e.stash_writes,
+          e.commit ? 1 : 0
+          ));
+
+    // hit and age clear of the new location
+    if (e.placed) begin
+      bit clear_ok;
+      clear_ok = (clear_q.size() == 1);
+      if (clear_ok) begin
+        clear_ok = clear_q[0].loc.valid && (clear_q[0].loc.stash == e.new_in_stash) &&
+            (clear_q[0].wide == e.cmd.wide);
+        if (e.new_in_stash) begin
+          clear_ok = clear_ok && (clear_q[0].loc.stash_idx == STASH_IDX_W'(e.new_stash_idx));
+        end else begin
+          clear_ok = clear_ok && (clear_q[0].loc.bank == e.cand_bank[e.new_lane]) &&
+              (clear_q[0].loc.row == e.cand_row[e.new_lane]) &&
+              (clear_q[0].loc.slot == EM_SLOT_IDX_W'(e.new_slot));
+        end
+      end
+      check(clear_ok, $sformatf(
+            "%s cookie %h: hit clear of the new location", e.cmd.label, e.cmd.cookie));
+    end else begin
+      check(clear_q.size() == 0, $sformatf(
+            "%s cookie %h: unexpected hit clear", e.cmd.label, e.cmd.cookie));
+    end
+    clear_q.delete();
+
+    // candidate rows and stash against the model
+    if (e.has_cands && !e.skip_phys) begin
+      rows_ok = 1'b1;
+      for (int c = 0; c < EM_CAND; c++) begin
+        for (int s = 0; s < EM_SLOTS; s++) begin
+          if (u_mem.slots[e.cand_bank[c]][e.cand_row[c]][s] != e.rows_after[c][s]) begin
+            rows_ok = 1'b0;
+            $display("  bank %0d row %0d slot %0d: %h, expected %h", e.cand_bank[c], e.cand_row[c],
+                     s, u_mem.slots[e.cand_bank[c]][e.cand_row[c]][s], e.rows_after[c][s]);
+          end
+        end
+      end
+      check(rows_ok, $sformatf(
+            "%s cookie %h key %h: candidate rows", e.cmd.label, e.cmd.cookie, e.cmd.key));
+    end
+    stash_ok = 1'b1;
+    for (int i = 0; i < STASH_N; i++) begin
+      if (!tb_stash_same(u_stash.entries[i], e.stash_after[i])) begin
+        stash_ok = 1'b0;
+        $display("  stash %0d: %h, expected %h", i, u_stash.entries[i], e.stash_after[i]);
+      end
+    end
+    check(stash_ok, $sformatf("%s cookie %h: stash", e.cmd.label, e.cmd.cookie));
+  endfunction
+
+  // monitors
+  always @(posedge clk) begin
+    cycle++;
+    for (int i = HISTORY - 1; i > 0; i--) epoch_hist[i] = epoch_hist[i-1];
+    epoch_hist[0] = epoch;
+    if (rst_n) begin
+      if (evt_command) command_events++;
+      if (evt_commit) commit_events++;
+      for (int c = 0; c < RCODE_N; c++) begin
+        if (evt_receipt_code[c]) code_events[c]++;
+      end
+      if (evt_abort || stash_abort || rehash_active || gen_a || gen_b) inactive_ok = 1'b0;
+
+      // receipt stream rules
+      if (rcpt_valid && !rcpt_valid_prev && (rcpt_space_prev == '0)) begin
+        stream_ok = 1'b0;
+        $display("STREAM [cycle %0d] receipt started with no room", cycle);
+      end
+      if (rcpt_valid_prev && !rcpt_ready_prev && (!rcpt_valid || (rcpt_data != rcpt_data_prev))) begin
+        stream_ok = 1'b0;
+        $display("STREAM [cycle %0d] receipt dropped or changed while stalled", cycle);
+      end
+      rcpt_valid_prev = rcpt_valid;
+      rcpt_ready_prev = rcpt_ready;
+      rcpt_data_prev  = rcpt_data;
+      rcpt_space_prev = rcpt_space;
+      if (clr_valid) clear_q.push_back('{loc: clr_loc, wide: clr_wide});
+      if ((exp_q.size() > 0) && exp_q[0].observe && exp_q[0].has_cands) observe(exp_q[0]);
+      if (rcpt_valid && rcpt_ready) check_receipt();
+    end
+  end
+
+  // stimulus helpers
+  function automatic logic [15:0] next_cookie();
+    cookie++;
+    return cookie;
+  endfunction
+
+  function automatic tb_expect issue(tb_cmd cmd);
+    tb_expect e;
+    e = model.run(cmd);
+    foreach (cmd.beats[i]) beat_q.push_back(cmd.beats[i]);
+    exp_q.push_back(e);
+    issued++;
+    code_expected[e.code]++;
+    if (e.commit) commits_expected++;
+
+    // scenario tallies
+    if (cmd.malformed) seen_bad[cmd.label] = 1'b1;
+    if (e.commit && e.placed && e.new_in_stash) seen_stash_add++;
+    if (e.commit && e.placed && !e.new_in_stash && cmd.wide) seen_wide_add++;
+    if (e.commit && e.placed && !e.new_in_stash && !cmd.wide) seen_narrow_add++;
+    if (e.commit && e.placed && e.old_present) seen_modify++;
+    if (e.commit && e.old_in_stash) seen_stash_old++;
+    if (e.commit && (e.rows == 2)) seen_two_rows++;
+    if (e.commit && e.placed && e.old_present && (e.rows == 1) && !e.old_in_stash &&
+        !e.new_in_stash) begin
+      seen_same_row++;
+    end
+    if (!e.commit && (e.code == RC_OK)) seen_identical++;
+    if (e.commit && e.placed && !e.new_in_stash && (e.new_lane > 0)) seen_other_lane++;
+    return e;
+  endfunction
+
+  function automatic tb_cmd em_cmd(kc_opcode_e op, bit wide, logic [EM_KEY_WIDE_W-1:0] key,
+                                   tb_value_t value);
+    tb_cmd c;
+    c = new();
+    c.build_em(op, wide, value.is_static, value.result, key, next_cookie());
+    return c;
+  endfunction
+
+  function automatic tb_value_t random_value();
+    return '{result: EM_RESULT_W'(stim_rng.next()), is_static: stim_rng.chance(30)};
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic throttle(int unsigned depth);
+    int unsigned waited;
+    waited = 0;
+    while ((issued - received) >= depth) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WATCHDOG_CYCLES) begin
+        check(1'b0, $sformatf(
+              "no receipt for %0d cycles, %0d outstanding", waited, issued - received));
+        finish_run();
+      end
+    end
+  endtask
+
+  task automatic wait_idle();
+    int unsigned waited;
+    throttle(1);
+    waited = 0;
+    while (busy || (beat_q.size() > 0)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WATCHDOG_CYCLES) begin
+        check(1'b0, "engine stays busy");
+        finish_run();
+      end
+    end
+    wait_cycles(2);
+  endtask
+
+  task automatic run_and_wait(tb_cmd cmd, output tb_expect e);
+    e = issue(cmd);
+    wait_idle();
+  endtask
+
+  // backdoor writes, only while the engine is idle
+  function automatic void bd_slot(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r, int s,
+                                  kc_em_slot_t value);
+    kc_em_slot_t old;
+    old = model.slot[b][r][s];
+    if ((old.state == ST_VALID) && !old.wide && !old.gen)
+      model.filler.delete({1'b0, 72'(0), old.key});
+    if ((value.state == ST_VALID) && !value.wide && !value.gen) begin
+      model.filler[{
+        1'b0, 72'(0), value.key
+      }] =
+      '{result: value.result, is_static: value.is_static};
+    end
+    model.slot[b][r][s]  = value;
+    u_mem.slots[b][r][s] = value;
+  endfunction
+
+  function automatic void bd_stash(int i, kc_stash_entry_t value);
+    kc_stash_entry_t old;
+    old = model.stash[i];
+    if (old.state == ST_VALID) model.filler.delete({old.wide, old.key});
+    if (value.state == ST_VALID) begin
+      model.filler[{value.wide, value.key}] = '{result: value.result, is_static: value.is_static};
+    end
+    model.stash[i] = value;
+    u_stash.entries[i] = value;
+  endfunction
+
+  function automatic void bd_poison(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r, int s,
+                                    bit value);
+    model.poison[b][r][s] = value;
+    u_mem.poison[b][r][s] = value;
+  endfunction
+
+  function automatic void bd_pair(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r, int s,
+                                  logic [EM_KEY_WIDE_W-1:0] key, logic gen);
+    tb_value_t value;
+    value = random_value();
+    model.slot[b][r][s] = model.make_slot(key, 1'b1, 1'b0, value);
+    model.slot[b][r][s+1] = model.make_slot(key, 1'b1, 1'b1, value);
+    model.slot[b][r][s].gen = gen;
+    model.slot[b][r][s+1].gen = gen;
+    u_mem.slots[b][r][s] = model.slot[b][r][s];
+    u_mem.slots[b][r][s+1] = model.slot[b][r][s+1];
+    if (!gen) model.filler[{1'b1, key}] = value;
+  endfunction
+
+  function automatic kc_em_slot_t near_slot(logic [EM_KEY_NARROW_W-1:0] key, logic gen);
+    kc_em_slot_t s;
+    s     = filler_slot();
+    s.key = key;
+    s.gen = gen;
+    return s;
+  endfunction
+
+  function automatic kc_em_slot_t filler_slot();
+    kc_em_slot_t s;
+    s           = '0;
+    s.state     = ST_VALID;
+    s.result    = EM_RESULT_W'(stim_rng.next());
+    s.is_static = stim_rng.chance(50);
+    s.key       = {FILLER_TOP, stim_rng.next()};
+    return s;
+  endfunction
+
+  function automatic kc_stash_entry_t filler_stash();
+    kc_stash_entry_t e;
+    e        = '0;
+    e.state  = ST_VALID;
+    e.result = EM_RESULT_W'(stim_rng.next());
+    e.key    = {72'(0), FILLER_TOP, stim_rng.next()};
+    return e;
+  endfunction
+
+  function automatic void fill_row(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r, int level);
+    int used;
+    used = 0;
+    for (int s = 0; s < EM_SLOTS; s++) used += int'(model.slot[b][r][s].state != ST_EMPTY);
+    while (used < level) begin
+      int s;
+      s = int'(stim_rng.below(EM_SLOTS));
+      if (model.slot[b][r][s].state == ST_EMPTY) begin
+        bd_slot(b, r, s, filler_slot());
+        used++;
+      end
+    end
+  endfunction
+
+  function automatic logic [EM_KEY_WIDE_W-1:0] fresh_key(bit wide);
+    logic [EM_KEY_WIDE_W-1:0] k;
+    do begin
+      k = stim_rng.key(wide);
+    end while ((!wide && (k[71:64] == FILLER_TOP)) || model.live.exists(
+        {wide, k}
+    ));
+    return k;
+  endfunction
+
+  // malformed commands
+  function automatic tb_cmd bad_cmd(int kind);
+    tb_cmd c;
+    logic [7:0] op;
+    bit wide;
+    int key_beats;
+    int n;
+    c           = new();
+    c.malformed = 1'b1;
+    c.cookie    = next_cookie();
+    c.flags     = 8'(stim_rng.next());
+    c.arg       = 32'(stim_rng.next());
+    wide        = c.flags[FLAG_EM_WIDE];
+    key_beats   = wide ? 3 : 2;
+    op          = stim_rng.chance(50) ? OP_EM_INSERT : OP_EM_DELETE;
+    case (kind)
+      0: begin
+        c.label = "nop";
+        op = OP_NOP;
+        n = 0;
+      end
+      1: begin
+        kc_opcode_e later[12] = '{
+            OP_BEGIN,
+            OP_COMMIT,
+            OP_ABORT,
+            OP_LPM_INSERT,
+            OP_LPM_DELETE,
+            OP_ACL_INSERT,
+            OP_ACL_DELETE,
+            OP_ACL_GROUP,
+            OP_REHASH,
+            OP_SET_SPLIT,
+            OP_AUDIT,
+            OP_AGED
+        };
+        c.label = "unsupported opcode";
+        op = later[stim_rng.below(12)];
+        n = int'(stim_rng.below(5));
+      end
+      2: begin
+        c.label = "unknown opcode";
+        do op = 8'(stim_rng.next()); while ((op == OP_EM_INSERT) || (op == OP_EM_DELETE));
+        n = int'(stim_rng.below(4));
+      end
+      3: begin
+        c.label = "header with last";
+        n = 0;
+      end
+      4: begin
+        c.label = "early last";
+        n = 1 + int'(stim_rng.below(key_beats - 1));
+      end
+      5: begin
+        c.label = "missing last";
+        n = key_beats + 1 + int'(stim_rng.below(4));
+      end
+      default: begin
+        c.label = "nonzero padding";
+        n = key_beats;
+      end
+    endcase
+    c.opcode = op;
+    c.beats.push_back({(n == 0), op, c.flags, c.cookie, c.arg});
+    for (int i = 1; i <= n; i++) begin
+      logic [AXIS_DATA_W-1:0] data;
+      data = stim_rng.next();
+      // junk after a missing last sometimes looks like a command header
+      if ((kind == 5) && (i > key_beats) && stim_rng.chance(50)) begin
+        data = {OP_EM_INSERT, 8'h00, 16'(stim_rng.next()), 32'(stim_rng.next())};
+      end
+      if ((kind == 6) && (i == key_beats)) begin
+        if (wide) data[15:0] = 16'(stim_rng.next());
+        else data[7:0] = 8'(stim_rng.next());
+        if (wide) data[AXIS_DATA_W-1:16] = 48'h1 << stim_rng.below(48);
+        else data[AXIS_DATA_W-1:8] = 56'h1 << stim_rng.below(56);
+      end
+      c.beats.push_back({(i == n), data});
+    end
+    return c;
+  endfunction
+
+  // phases
+  task automatic phase_reset();
+    tb_cmd    c;
+    tb_expect e;
+    int       hold;
+    rst_n      = 1'b0;
+    init_done  = 1'b0;
+    seed_we    = '0;
+    seed_wdata = '0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+
+    // a command waiting during the init sweep is not taken before init is done
+    c = bad_cmd(0);
+    e = issue(c);
+    hold = 0;
+    for (int i = 0; i < 60; i++) begin
+      @(posedge clk);
+      if (cmd_ready) hold++;
+    end
+    check((hold == 0) && (beat_q.size() == 1), "no command beat taken before init done");
+    check(
+        (seed_a == EM_SEED_A_RESET) && (seed_b == EM_SEED_B_RESET) && (epoch == '0) &&
+          (em_count == '0) && !busy && !txn_open,
+        "reset values");
+    init_done = 1'b1;
+    wait_idle();
+  endtask
+
+  task automatic write_seed(logic [1:0] we, logic [SEED_W-1:0] value);
+    @(posedge clk);
+    seed_we    <= we;
+    seed_wdata <= value;
+    @(posedge clk);
+    seed_we <= '0;
+    wait_cycles(2);
+  endtask
+
+  task automatic phase_seeds();
+    logic [SEED_W-1:0] value;
+    logic [EM_KEY_WIDE_W-1:0] key;
+    tb_expect e;
+
+    // applied while idle with an empty table
+    value = SEED_W'(stim_rng.next());
+    write_seed(2'b01, value);
+    check((seed_a == value) && (seed_b == EM_SEED_B_RESET), "seed a written while empty");
+    model.seed_a = value;
+    value = SEED_W'(stim_rng.next());
+    write_seed(2'b10, value);
+    check((seed_b == value) && (seed_a == model.seed_a), "seed b written while empty");
+    model.seed_b = value;
+
+    // ignored while a command runs
+    key = fresh_key(1'b0);
+    e = issue(em_cmd(OP_EM_INSERT, 1'b0, key, random_value()));
+    while (!busy) @(posedge clk);
+    write_seed(2'b11, SEED_W'(stim_rng.next()));
+    check((seed_a == model.seed_a) && (seed_b == model.seed_b), "seed write ignored while busy");
+    wait_idle();
+
+    // ignored while the table holds entries
+    check(em_count == 16'd1, "one entry after the first insert");
+    write_seed(2'b11, SEED_W'(stim_rng.next()));
+    check((seed_a == model.seed_a) && (seed_b == model.seed_b),
+          "seed write ignored with entries present");
+    e = issue(em_cmd(OP_EM_DELETE, 1'b0, key, '0));
+    wait_idle();
+
+    // empty again, so both seeds take a new value
+    value = SEED_W'(stim_rng.next());
+    write_seed(2'b11, value);
+    check((seed_a == value) && (seed_b == value), "both seeds written while empty");
+    model.seed_a = value;
+    model.seed_b = value ^ 32'h5bd1_e995;
+    write_seed(2'b10, model.seed_b);
+    check((seed_a == model.seed_a) && (seed_b == model.seed_b), "seed b written again");
+  endtask
+
+  // pool keys with partly filled candidate rows, so placement choices and overflow happen
+  task automatic phase_prefill();
+    int levels[10] = '{0, 0, 0, 0, 1, 1, 2, 2, 3, 4};
+    for (int i = 0; i < POOL_NARROW + POOL_WIDE; i++) begin
+      logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+      logic [EM_ROW_W-1:0] row[EM_CAND];
+      bit wide;
+      wide = (i >= POOL_NARROW);
+      pool_key.push_back(fresh_key(wide));
+      pool_wide.push_back(wide);
+      model.cands(pool_key[i], wide, bank, row);
+      for (int c = 0; c < EM_CAND; c++) fill_row(bank[c], row[c], levels[stim_rng.below(10)]);
+    end
+  endtask
+
+  task automatic phase_random(int ops);
+    for (int n = 0; n < ops; n++) begin
+      int unsigned choice;
+      int unsigned pick;
+      tb_key_t k;
+      tb_value_t value;
+      tb_expect e;
+      choice = stim_rng.below(100);
+      pick = stim_rng.below(pool_key.size());
+      k = {pool_wide[pick], pool_key[pick]};
+      if (choice < 45) begin
+        value = random_value();
+        if (model.live.exists(k) && stim_rng.chance(20)) value = model.live[k];
+        e = issue(em_cmd(OP_EM_INSERT, pool_wide[pick], pool_key[pick], value));
+      end else if (choice < 75) begin
+        e = issue(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], random_value()));
+      end else if (choice < 80) begin
+        bit wide;
+        wide = stim_rng.chance(50);
+        e = issue(em_cmd(OP_EM_DELETE, wide, fresh_key(wide), '0));
+      end else if (choice < 90) begin
+        e = issue(bad_cmd(int'(stim_rng.below(7))));
+      end else begin
+        bit wide;
+        wide = stim_rng.chance(50);
+        e = issue(em_cmd(OP_EM_INSERT, wide, fresh_key(wide), random_value()));
+      end
+      throttle(2);
+    end
+    wait_idle();
+  endtask
+
+  // whole table and stash against the model, then decoded into logical entries
+  task automatic full_check(string when);
+    tb_value_t decoded[tb_key_t];
+    bit phys_ok;
+    bit logic_ok;
+    int mismatches;
+    wait_idle();
+    phys_ok    = 1'b1;
+    logic_ok   = 1'b1;
+    mismatches = 0;
+    foreach (u_mem.slots[b, r, s]) begin
+      if ((u_mem.slots[b][r][s] != model.slot[b][r][s]) ||
+          (u_mem.poison[b][r][s] != model.poison[b][r][s])) begin
+        phys_ok = 1'b0;
+        if (mismatches++ < 8) begin
+          $display("  bank %0d row %0d slot %0d: %h, expected %h", b, r, s, u_mem.slots[b][r][s],
+                   model.slot[b][r][s]);
+        end
+      end
+    end
+    foreach (u_stash.entries[i]) begin
+      if (!tb_stash_same(u_stash.entries[i], model.stash[i])) phys_ok = 1'b0;
+    end
+    check(phys_ok, $sformatf("%s: table memory and stash", when));
+
+    for (int b = 0; b < EM_BANKS; b++) begin
+      for (int r = 0; r < EM_ROWS; r++) begin
+        for (int s = 0; s < EM_SLOTS; s++) begin
+          kc_em_slot_t x;
+          x = u_mem.slots[b][r][s];
+          if ((x.state == ST_EMPTY) || x.gen) continue;
+          if (x.state != ST_VALID) begin
+            logic_ok = 1'b0;
+            $display("  pending state left at bank %0d row %0d slot %0d", b, r, s);
+          end else if (!x.wide) begin
+            decoded[{1'b0, 72'(0), x.key}] = '{result: x.result, is_static: x.is_static};
+          end else if (!x.upper) begin
+            kc_em_slot_t y;
+            y = u_mem.slots[b][r][s|1];
+            if (((s % 2) != 0) || (y.state != ST_VALID) || !y.wide || !y.upper || y.gen ||
+                (y.result != x.result) || (y.is_static != x.is_static)) begin
+              logic_ok = 1'b0;
+              $display("  broken wide pair at bank %0d row %0d slot %0d", b, r, s);
+            end else begin
+              decoded[{1'b1, x.key, y.key}] = '{result: x.result, is_static: x.is_static};
+            end
+          end
+        end
+      end
+    end
+    foreach (u_stash.entries[i]) begin
+      kc_stash_entry_t x;
+      x = u_stash.entries[i];
+      if (x.state == ST_VALID) begin
+        decoded[{x.wide, x.key}] = '{result: x.result, is_static: x.is_static};
+      end else if (x.state != ST_EMPTY) begin
+        logic_ok = 1'b0;
+        $display("  pending state left in stash entry %0d", i);
+      end
+    end
+    if (decoded.size() != (model.live.size() + model.filler.size())) begin
+      logic_ok = 1'b0;
+      $display("  %0d entries decoded, expected %0d live and %0d filler", decoded.size(),
+               model.live.size(), model.filler.size());
+    end
+    foreach (model.live[k]) begin
+      if (!decoded.exists(k) || (decoded[k] != model.live[k])) begin
+        logic_ok = 1'b0;
+        $display("  live key %h missing or wrong", k);
+      end
+    end
+    foreach (model.filler[k]) begin
+      if (!decoded.exists(k) || (decoded[k] != model.filler[k])) begin
+        logic_ok = 1'b0;
+        $display("  filler key %h missing or wrong", k);
+      end
+    end
+    check(logic_ok, $sformatf("%s: logical table (%0d live entries)", when, model.live.size()));
+    check(em_count == 16'(model.em_count), $sformatf("%s: em_count", when));
+    check(epoch == model.epoch, $sformatf("%s: epoch %0d, expected %0d", when, epoch, model.epoch));
+  endtask
+
+  task automatic phase_malformed();
+    tb_expect e;
+    for (int kind = 0; kind < 7; kind++) begin
+      for (int rep = 0; rep < 4; rep++) begin
+        bit wide;
+        e = issue(bad_cmd(kind));
+        wide = stim_rng.chance(50);
+        e = issue(em_cmd(OP_EM_INSERT, wide, fresh_key(wide), random_value()));
+        throttle(2);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // fills candidate rows and the stash to reach overflow and table full
+  task automatic phase_full();
+    logic [EM_KEY_WIDE_W-1:0] key_one;
+    logic [EM_KEY_WIDE_W-1:0] key_two;
+    logic [EM_KEY_WIDE_W-1:0] key_wide;
+    logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+    logic [EM_ROW_W-1:0] row[EM_CAND];
+    tb_expect e;
+    int keep;
+    int freed;
+    bit pattern_ok;
+
+    wait_idle();
+    key_one = fresh_key(1'b0);
+    model.cands(key_one, 1'b0, bank, row);
+    for (int c = 0; c < EM_CAND; c++) fill_row(bank[c], row[c], EM_SLOTS);
+    keep = -1;
+    for (int i = 0; i < STASH_OVERFLOW_N; i++) begin
+      if (model.stash[i].state == ST_EMPTY) keep = i;
+    end
+    for (int i = 0; i < STASH_OVERFLOW_N; i++) begin
+      if ((model.stash[i].state == ST_EMPTY) && (i != keep)) bd_stash(i, filler_stash());
+    end
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key_one, random_value()), e);
+    check((keep >= 0) && (e.code == RC_OK) && e.new_in_stash && (e.new_stash_idx == keep),
+          "full buckets: insert goes to the last free overflow entry");
+
+    key_two = fresh_key(1'b0);
+    model.cands(key_two, 1'b0, bank, row);
+    for (int c = 0; c < EM_CAND; c++) fill_row(bank[c], row[c], EM_SLOTS);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key_two, random_value()), e);
+    check(e.code == RC_TABLE_FULL, "full buckets and overflow: table full");
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key_one, random_value()), e);
+    check(e.code == RC_TABLE_FULL, "modify with no free place: table full");
+
+    // a freed overflow entry takes the new copy of a modify
+    freed = -1;
+    for (int i = STASH_OVERFLOW_N - 1; i >= 0; i--) begin
+      if ((model.stash[i].state == ST_VALID) && model.filler.exists(
+              {model.stash[i].wide, model.stash[i].key}
+          )) begin
+        freed = i;
+      end
+    end
+    check(freed >= 0, "overflow entries hold fillers");
+    if (freed >= 0) bd_stash(freed, '0);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key_one, random_value()), e);
+    check((e.code == RC_OK) && e.old_in_stash && e.new_in_stash && (e.new_stash_idx == freed),
+          "modify moves a stash entry to another stash entry");
+
+    // the move reserve is never used for overflow
+    pattern_ok = 1'b1;
+    for (int i = STASH_OVERFLOW_N; i < STASH_N; i++) begin
+      if (u_stash.entries[i].state != ST_EMPTY) pattern_ok = 1'b0;
+    end
+    check(pattern_ok, "move reserve stays empty");
+
+    // no aligned pair anywhere, so a wide key overflows into the entry just freed
+    do begin
+      key_wide = fresh_key(1'b1);
+      model.cands(key_wide, 1'b1, bank, row);
+      pattern_ok = 1'b1;
+      for (int c = 0; c < EM_CAND; c++) begin
+        for (int s = 1; s < 3; s++) begin
+          kc_em_slot_t x;
+          x = model.slot[bank[c]][row[c]][s];
+          if ((x.state != ST_EMPTY) && ((x.key[71:64] != FILLER_TOP) || x.wide)) pattern_ok = 1'b0;
+        end
+        for (int s = 0; s < EM_SLOTS; s += 3) begin
+          kc_em_slot_t x;
+          x = model.slot[bank[c]][row[c]][s];
+          if ((x.state != ST_EMPTY) && x.wide) pattern_ok = 1'b0;
+        end
+      end
+    end while (!pattern_ok);
+    for (int c = 0; c < EM_CAND; c++) begin
+      for (int s = 1; s < 3; s++) bd_slot(bank[c], row[c], s, '0);
+      for (int s = 0; s < EM_SLOTS; s += 3) begin
+        if (model.slot[bank[c]][row[c]][s].state == ST_EMPTY)
+          bd_slot(bank[c], row[c], s, filler_slot());
+      end
+    end
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b1, key_wide, random_value()), e);
+    check((e.code == RC_OK) && e.new_in_stash, "wide key without an aligned pair overflows");
+
+    run_and_wait(em_cmd(OP_EM_DELETE, 1'b1, key_wide, '0), e);
+    check((e.code == RC_OK) && e.old_in_stash, "delete of a stash entry");
+    run_and_wait(em_cmd(OP_EM_DELETE, 1'b0, key_one, '0), e);
+    check((e.code == RC_OK) && e.old_in_stash, "delete of a moved stash entry");
+
+    // clear the stash fillers again
+    for (int i = 0; i < STASH_N; i++) begin
+      if ((model.stash[i].state == ST_VALID) && model.filler.exists(
+              {model.stash[i].wide, model.stash[i].key}
+          )) begin
+        bd_stash(i, '0);
+      end
+    end
+    full_check("after overflow");
+  endtask
+
+
+  // look-alike entries in the candidate rows must never match
+  task automatic phase_near_miss();
+    logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+    logic [EM_ROW_W-1:0] row[EM_CAND];
+    logic [EM_KEY_WIDE_W-1:0] key;
+    tb_expect e;
+    bit room;
+    int tries;
+    int spare;
+
+    for (int round = 0; round < 8; round++) begin
+      bit wide;
+      wide = round[0];
+      wait_idle();
+      tries = 0;
+      do begin
+        key = fresh_key(wide);
+        model.cands(key, wide, bank, row);
+        room = 1'b1;
+        for (int c = 0; c < EM_CAND; c++) begin
+          for (int t = 0; t < EM_SLOTS; t++) begin
+            if (model.slot[bank[c]][row[c]][t].state != ST_EMPTY) room = 1'b0;
+          end
+        end
+        tries++;
+      end while (!room && (tries < 100000));
+      check(room, "near miss: candidate rows found empty");
+      if (!room) return;
+
+      spare = -1;
+      for (int i = 0; i < STASH_OVERFLOW_N; i++) begin
+        if (model.stash[i].state == ST_EMPTY) spare = i;
+      end
+      if (wide) begin
+        bd_pair(bank[0], row[0], 0, key ^ (144'h1 << stim_rng.below(72)), 1'b0);
+        bd_pair(bank[1], row[1], 0, key ^ (144'h1 << (72 + stim_rng.below(72))), 1'b0);
+        bd_slot(bank[2], row[2], 0, near_slot(key[143:72], 1'b0));
+        bd_slot(bank[2], row[2], 1, near_slot(key[71:0], 1'b0));
+        bd_pair(bank[3], row[3], 0, key, 1'b1);
+      end else begin
+        bd_pair(bank[0], row[0], 0, {72'(stim_rng.next()), key[71:0]}, 1'b0);
+        bd_slot(bank[1], row[1], 0, near_slot(key[71:0] ^ (72'h1 << stim_rng.below(72)), 1'b0));
+        bd_slot(bank[2], row[2], 0, near_slot(key[71:0], 1'b1));
+        bd_pair(bank[3], row[3], 0, {key[71:0], 72'(stim_rng.next())}, 1'b0);
+      end
+      if (spare >= 0) begin
+        bd_stash(spare,
+                 '{
+                     state: ST_VALID,
+                     tag: 1'b0,
+                     wide: !wide,
+                     is_static: 1'b0,
+                     move_copy: 1'b0,
+                     result: 24'h1,
+                     key: key
+                 });
+      end
+
+      run_and_wait(em_cmd(OP_EM_DELETE, wide, key, '0), e);
+      check(e.code == RC_NOT_FOUND, "near miss: look-alikes are not found");
+      run_and_wait(em_cmd(OP_EM_INSERT, wide, key, random_value()), e);
+      check((e.code == RC_OK) && e.placed && !e.new_in_stash, "near miss: insert as a new key");
+      run_and_wait(em_cmd(OP_EM_INSERT, wide, key, random_value()), e);
+      check(
+          (e.old_lane >= 0) && ((e.code == RC_OK) || ((e.rows > LOG_DEPTH) &&
+                                                       (e.code == RC_TXN_TOO_LARGE))),
+          "near miss: modify finds only the real entry");
+      run_and_wait(em_cmd(OP_EM_DELETE, wide, key, '0), e);
+      check(e.code == RC_OK, "near miss: delete");
+      if (spare >= 0) bd_stash(spare, '0);
+    end
+    full_check("after near misses");
+  endtask
+
+  function automatic int find_bucket_key();
+    for (int tries = 0; tries < 10000; tries++) begin
+      int unsigned pick;
+      pick = stim_rng.below(pool_key.size());
+      if (!model.live.exists({pool_wide[pick], pool_key[pick]})) continue;
+      for (int i = 0; i < STASH_N; i++) begin
+        if ((model.stash[i].state == ST_VALID) && (model.stash[i].wide == pool_wide[pick]) &&
+            (model.stash[i].key == pool_key[pick])) begin
+          pick = pool_key.size();
+        end
+      end
+      if (pick < pool_key.size()) return int'(pick);
+    end
+    return -1;
+  endfunction
+
+  function automatic void locate(logic [EM_KEY_WIDE_W-1:0] key, bit wide, output int lane,
+                                 output int slot, output logic [EM_BANK_IDX_W-1:0] bank[EM_CAND],
+                                 output logic [EM_ROW_W-1:0] row[EM_CAND]);
+    lane = -1;
+    slot = -1;
+    model.cands(key, wide, bank, row);
+    for (int c = 0; c < EM_CAND; c++) begin
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        if ((lane < 0) && model.slot_match(model.slot[bank[c]][row[c]][s], key, wide, 1'b0)) begin
+          lane = c;
+          slot = s;
+        end
+      end
+    end
+  endfunction
+
+  // uncorrectable slots in a candidate row stop every command on the key
+  task automatic phase_poison();
+    logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+    logic [EM_ROW_W-1:0] row[EM_CAND];
+    int pick;
+    int lane;
+    int slot;
+    int other;
+    tb_key_t k;
+    tb_expect e;
+
+    wait_idle();
+    pick = find_bucket_key();
+    check(pick >= 0, "poison: a live bucket key exists");
+    if (pick < 0) return;
+    k = {pool_wide[pick], pool_key[pick]};
+    locate(pool_key[pick], pool_wide[pick], lane, slot, bank, row);
+    other = (lane + 1) % EM_CAND;
+    bd_poison(bank[other], row[other], 2, 1'b1);
+    run_and_wait(em_cmd(OP_EM_INSERT, pool_wide[pick], pool_key[pick], random_value()), e);
+    check(e.code == RC_UNCORRECTABLE, "poison: modify refused");
+    run_and_wait(em_cmd(OP_EM_INSERT, pool_wide[pick], pool_key[pick], model.live[k]), e);
+    check(e.code == RC_UNCORRECTABLE, "poison: identical insert refused");
+    run_and_wait(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+    check(e.code == RC_UNCORRECTABLE, "poison: delete refused");
+    bd_poison(bank[other], row[other], 2, 1'b0);
+
+    // the key's own slot, which lookups then miss
+    bd_poison(bank[lane], row[lane], slot, 1'b1);
+    e = issue(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0));
+    e.observe = 1'b0;
+    wait_idle();
+    check(e.code == RC_UNCORRECTABLE, "poison: delete of a poisoned entry refused");
+    bd_poison(bank[lane], row[lane], slot, 1'b0);
+    run_and_wait(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+    check(e.code == RC_OK, "poison cleared: delete done");
+    full_check("after poison");
+  endtask
+
+  // a slot that turns uncorrectable between commit and settle is left as stored
+  task automatic phase_poison_in_flight();
+    tb_expect e;
+    tb_cmd c;
+    int tries;
+    logic [EM_BANK_IDX_W-1:0] b;
+    logic [EM_ROW_W-1:0] r;
+    int s;
+
+    wait_idle();
+    tries = 0;
+    do begin
+      bit wide;
+      wide = stim_rng.chance(50);
+      c = em_cmd(OP_EM_INSERT, wide, fresh_key(wide), random_value());
+      e = issue(c);
+      e.observe = 1'b0;
+      e.skip_phys = 1'b1;
+      if (!(e.commit && !e.new_in_stash)) wait_idle();
+      tries++;
+    end while (!(e.commit && !e.new_in_stash) && (tries < 50));
+    check(e.commit && !e.new_in_stash, "in-flight poison: insert placed in a bucket");
+    if (!(e.commit && !e.new_in_stash)) return;
+    b = e.cand_bank[e.new_lane];
+    r = e.cand_row[e.new_lane];
+    s = e.new_slot;
+    while (!evt_commit) @(posedge clk);
+    u_mem.poison[b][r][s] = 1'b1;
+    wait_idle();
+    check(
+        u_mem.poison[b][r][s] && (u_mem.slots[b][r][s].state == ST_PEND_ADD) &&
+          (u_mem.slots[b][r][s].tag == e.epoch_after[0]),
+        "in-flight poison: settle leaves the uncorrectable pending slot as stored");
+    for (int t = 0; t < EM_SLOTS; t++) begin
+      if (t != s) begin
+        check(u_mem.slots[b][r][t] == model.slot[b][r][t],
+              "in-flight poison: other slots of the row settled");
+      end
+    end
+
+    // repair as an audit would
+    u_mem.poison[b][r][s] = 1'b0;
+    u_mem.slots[b][r][s]  = model.slot[b][r][s];
+    full_check("after in-flight poison");
+  endtask
+
+  initial begin
+    int unsigned ops;
+    model    = new(LOG_DEPTH);
+    stim_rng = new(SEED);
+    bp_rng   = new(SEED + 2);
+    pass_count = 0;
+    fail_count = 0;
+    issued = 0;
+    received = 0;
+    commits_expected = 0;
+    command_events = 0;
+    commit_events = 0;
+    mem_write_mark = 0;
+    stash_write_mark = 0;
+    stash_settle_mark = 0;
+    cycle = 0;
+    inactive_ok = 1'b1;
+    seen_stash_add = 0;
+    seen_wide_add = 0;
+    seen_narrow_add = 0;
+    seen_modify = 0;
+    seen_stash_old = 0;
+    seen_two_rows = 0;
+    seen_same_row = 0;
+    seen_identical = 0;
+    seen_other_lane = 0;
+    seen_stash_add = 0;
+    seen_wide_add = 0;
+    seen_narrow_add = 0;
+    seen_modify = 0;
+    seen_stash_old = 0;
+    seen_two_rows = 0;
+    seen_same_row = 0;
+    seen_identical = 0;
+    seen_other_lane = 0;
+    stream_ok = 1'b1;
+    rcpt_valid_prev = 1'b0;
+    rcpt_ready_prev = 1'b0;
+    rcpt_data_prev = '0;
+    rcpt_space_prev = '0;
+    cookie = '0;
+    foreach (code_expected[i]) code_expected[i] = 0;
+    foreach (code_events[i]) code_events[i] = 0;
+    foreach (epoch_hist[i]) epoch_hist[i] = '0;
+    valid_percent = 70;
+    ready_percent = 60;
+    space_zero_percent = 20;
+    grant_percent = 70;
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    if ($test$plusargs("trace")) begin
+      $dumpfile("kc_upd_em_tb.fst");
+      $dumpvars(0, kc_upd_em_tb);
+    end
+
+    // the test hash against the crc-32c check value
+    check(tb_crc32c(144'h31_3233_3435_3637_3839, 1'b0) == 32'he306_9283, "crc-32c check value");
+
+    phase_reset();
+    phase_seeds();
+    phase_prefill();
+    full_check("after prefill");
+
+    ops = RANDOM_OPS / 2;
+    phase_random(int'(ops));
+    full_check("after first random run");
+
+    // heavy backpressure and grant stalls
+    valid_percent = 30;
+    ready_percent = 15;
+    space_zero_percent = 60;
+    grant_percent = 25;
+    phase_random(int'(RANDOM_OPS - ops));
+    full_check("after second random run");
+
+    valid_percent = 100;
+    ready_percent = 100;
+    space_zero_percent = 0;
+    grant_percent = 100;
+    phase_malformed();
+    full_check("after malformed commands");
+
+    valid_percent = 80;
+    ready_percent = 70;
+    space_zero_percent = 10;
+    grant_percent = 60;
+    phase_near_miss();
+    phase_full();
+    phase_poison();
+    phase_poison_in_flight();
+
+    wait_idle();
+    check(command_events == issued, $sformatf(
+          "%0d command events for %0d commands", command_events, issued));
+    check(commit_events == commits_expected, $sformatf(
+          "%0d commit events, expected %0d", commit_events, commits_expected));
+    for (int c = 0; c < RCODE_N; c++) begin
+      check(code_events[c] == code_expected[c], $sformatf(
+            "%0d receipt events for code %0d, expected %0d", code_events[c], c, code_expected[c]));
+    end
+    check(inactive_ok, "abort, rehash and generation outputs stay inactive");
+    check(stream_ok, "receipt stream rules");
+    check(received == issued, $sformatf("%0d receipts for %0d commands", received, issued));
+    // the stimulus must keep reaching every case it is meant to cover
+    check(
+        (seen_stash_add >= 10) && (seen_wide_add >= 50) && (seen_narrow_add >= 50) &&
+          (seen_modify >= 20) && (seen_stash_old >= 5) && (seen_same_row >= 5) &&
+          (seen_identical >= 10) && (seen_other_lane >= 50) &&
+          ((LOG_DEPTH < 2) || (seen_two_rows >= 50)),
+        $sformatf(
+        "scenario counts: stash add %0d, wide %0d, narrow %0d, modify %0d, stash old %0d, two rows %0d, same row %0d, identical %0d, other lane %0d",
+        seen_stash_add,
+        seen_wide_add,
+        seen_narrow_add,
+        seen_modify,
+        seen_stash_old,
+        seen_two_rows,
+        seen_same_row,
+        seen_identical,
+        seen_other_lane
+        ));
+    check(
+        (seen_bad.size() == 7) && (code_expected[RC_TABLE_FULL] >= 2) &&
+          (code_expected[RC_UNCORRECTABLE] >= 4) && (code_expected[RC_NOT_FOUND] >= 100) &&
+          ((LOG_DEPTH > 1) || (code_expected[RC_TXN_TOO_LARGE] >= 20)),
+        $sformatf("receipt code counts and %0d malformed kinds", seen_bad.size()));
+    $display(
+        "scenarios: stash add %0d, wide %0d, narrow %0d, modify %0d, stash old %0d, two rows %0d, same row %0d, identical %0d",
+        seen_stash_add, seen_wide_add, seen_narrow_add, seen_modify, seen_stash_old, seen_two_rows,
+        seen_same_row, seen_identical);
+    $display(
+        "commands %0d, commits %0d, codes ok %0d full %0d not_found %0d uncorrectable %0d too_large %0d bad %0d",
+        issued, commits_expected, code_expected[RC_OK], code_expected[RC_TABLE_FULL],
+        code_expected[RC_NOT_FOUND], code_expected[RC_UNCORRECTABLE],
+        code_expected[RC_TXN_TOO_LARGE], code_expected[RC_BAD_COMMAND]);
+    finish_run();
+  end
+
+endmodule

@@ -1,0 +1,437 @@
+package kc_upd_em_tb_pkg;
+
+  import kc_pkg::*;
+
+  localparam int STASH_OVERFLOW_N = STASH_N - STASH_MOVE_RESERVE;
+  localparam logic [7:0] FILLER_TOP = 8'hff;
+
+  // {wide, key}
+  typedef logic [EM_KEY_WIDE_W:0] tb_key_t;
+
+  typedef struct packed {
+    logic [EM_RESULT_W-1:0] result;
+    logic                   is_static;
+  } tb_value_t;
+
+  typedef logic [AXIS_DATA_W:0] tb_beat_t;
+
+  // xorshift64*, so a run depends on its seed only
+  class tb_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      if (state == 0) state = 64'h1;
+    endfunction
+
+    function longint unsigned next();
+      state = state ^ (state >> 12);
+      state = state ^ (state << 25);
+      state = state ^ (state >> 27);
+      return state * 64'h2545_f491_4f6c_dd1d;
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      return int'(next() % longint'(n));
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+
+    function logic [EM_KEY_WIDE_W-1:0] key(bit wide);
+      logic [EM_KEY_WIDE_W-1:0] k;
+      k = {next(), next(), next()};
+      if (!wide) k[EM_KEY_WIDE_W-1:EM_KEY_NARROW_W] = '0;
+      return k;
+    endfunction
+  endclass
+
+  // table-driven crc-32c over the key bytes, most significant byte first
+  function automatic logic [31:0] tb_crc_table(int unsigned index);
+    logic [31:0] c;
+    c = 32'(index);
+    for (int i = 0; i < 8; i++) c = c[0] ? ((c >> 1) ^ 32'h82f6_3b78) : (c >> 1);
+    return c;
+  endfunction
+
+  function automatic logic [31:0] tb_crc32c(logic [EM_KEY_WIDE_W-1:0] key, bit wide);
+    logic [31:0] crc;
+    int          bytes;
+    bytes = wide ? 18 : 9;
+    crc   = 32'hffff_ffff;
+    for (int i = bytes - 1; i >= 0; i--) begin
+      crc = (crc >> 8) ^ tb_crc_table(int'((crc[7:0] ^ key[8*i+:8])));
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [31:0] tb_mix(logic [31:0] x);
+    logic [3:0] sbox[16] = '{
+        4'hc,
+        4'h5,
+        4'h6,
+        4'hb,
+        4'h9,
+        4'h0,
+        4'ha,
+        4'hd,
+        4'h3,
+        4'he,
+        4'hf,
+        4'h8,
+        4'h4,
+        4'h7,
+        4'h1,
+        4'h2
+    };
+    logic [31:0] s;
+    for (int n = 0; n < 8; n++) s[4*n+:4] = sbox[x[4*n+:4]];
+    return s ^ ((s << 7) | (s >> 25)) ^ ((s << 19) | (s >> 13));
+  endfunction
+
+  function automatic bit tb_visible(kc_state_e state, logic tag, logic parity);
+    case (state)
+      ST_VALID: return 1'b1;
+      ST_PEND_ADD: return tag == parity;
+      ST_PEND_DEL: return tag != parity;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // an empty entry is compared by state only, and the tag of a settled entry is free
+  function automatic bit tb_stash_same(kc_stash_entry_t a, kc_stash_entry_t b);
+    if (a.state != b.state) return 1'b0;
+    if (a.state == ST_EMPTY) return 1'b1;
+    return ((a.state != ST_VALID) ? (a.tag == b.tag) : 1'b1) && (a.wide == b.wide) &&
+        (a.is_static == b.is_static) && (a.move_copy == b.move_copy) && (a.result == b.result) &&
+        (a.key == b.key);
+  endfunction
+
+  class tb_cmd;
+    logic     [              7:0] opcode;
+    logic     [              7:0] flags;
+    logic     [             15:0] cookie;
+    logic     [             31:0] arg;
+    logic     [EM_KEY_WIDE_W-1:0] key;
+    bit                           wide;
+    bit                           is_static;
+    logic     [  EM_RESULT_W-1:0] result;
+    bit                           malformed;
+    string                        label;
+    tb_beat_t                     beats     [$];
+
+    function void build_em(kc_opcode_e op, bit w, bit st, logic [EM_RESULT_W-1:0] res,
+                           logic [EM_KEY_WIDE_W-1:0] k, logic [15:0] ck);
+      opcode    = op;
+      wide      = w;
+      is_static = st;
+      result    = res;
+      key       = k;
+      cookie    = ck;
+      flags     = {6'b0, st, w};
+      arg       = {8'b0, res};
+      malformed = 1'b0;
+      label     = (op == OP_EM_DELETE) ? "delete" : "insert";
+      beats.delete();
+      beats.push_back({1'b0, opcode, flags, cookie, arg});
+      beats.push_back({1'b0, k[63:0]});
+      if (w) begin
+        beats.push_back({1'b0, k[127:64]});
+        beats.push_back({1'b1, 48'b0, k[143:128]});
+      end else begin
+        beats.push_back({1'b1, 56'b0, k[71:64]});
+      end
+    endfunction
+  endclass
+
+  class tb_expect;
+    tb_cmd                               cmd;
+    kc_rcode_e                           code;
+    logic            [      EPOCH_W-1:0] epoch_before;
+    logic            [      EPOCH_W-1:0] epoch_after;
+    bit                                  commit;
+    int                                  em_count;
+    int                                  rows;
+    int                                  stash_writes;
+    bit                                  observe;
+    bit                                  observe_failed;
+    bit                                  skip_phys;
+    bit                                  has_cands;
+    logic            [EM_BANK_IDX_W-1:0] cand_bank      [EM_CAND];
+    logic            [     EM_ROW_W-1:0] cand_row       [EM_CAND];
+    bit                                  old_present;
+    tb_value_t                           old_value;
+    bit                                  new_present;
+    tb_value_t                           new_value;
+    bit                                  old_in_stash;
+    int                                  old_lane;
+    int                                  old_slot;
+    int                                  old_stash_idx;
+    bit                                  placed;
+    bit                                  new_in_stash;
+    int                                  new_lane;
+    int                                  new_slot;
+    int                                  new_stash_idx;
+    kc_em_slot_t                         rows_after     [EM_CAND] [EM_SLOTS];
+    kc_stash_entry_t                     stash_after    [STASH_N];
+  endclass
+
+  class tb_model;
+    kc_em_slot_t                   slot      [EM_BANKS] [EM_ROWS][EM_SLOTS];
+    bit                            poison    [EM_BANKS] [EM_ROWS][EM_SLOTS];
+    kc_stash_entry_t               stash     [ STASH_N];
+    tb_value_t                     live      [tb_key_t];
+    tb_value_t                     filler    [tb_key_t];
+    int                            log_depth;
+    logic            [EPOCH_W-1:0] epoch;
+    int                            em_count;
+    logic            [       31:0] seed_a;
+    logic            [       31:0] seed_b;
+    int                            errors;
+
+    function new(int depth);
+      log_depth = depth;
+      epoch     = '0;
+      em_count  = 0;
+      seed_a    = EM_SEED_A_RESET;
+      seed_b    = EM_SEED_B_RESET;
+      errors    = 0;
+      foreach (slot[b, r, s]) begin
+        slot[b][r][s]   = '0;
+        poison[b][r][s] = 1'b0;
+      end
+      foreach (stash[i]) stash[i] = '0;
+    endfunction
+
+    function void cands(logic [EM_KEY_WIDE_W-1:0] key, bit wide,
+                        output logic [EM_BANK_IDX_W-1:0] bank[EM_CAND],
+                        output logic [EM_ROW_W-1:0] row[EM_CAND]);
+      logic [31:0] crc;
+      logic [31:0] mixed;
+      crc = tb_crc32c(key, wide);
+      for (int way = 0; way < 2; way++) begin
+        mixed = tb_mix(crc ^ ((way == 0) ? seed_a : seed_b));
+        row[2*way] = mixed[9:0];
+        row[2*way+1] = mixed[9:0];
+        bank[2*way] = {way[0], mixed[11:10]};
+        bank[2*way+1] = {way[0], mixed[11:10] ^ {mixed[12], 1'b1}};
+      end
+    endfunction
+
+    function kc_em_slot_t make_slot(logic [EM_KEY_WIDE_W-1:0] key, bit wide, bit upper,
+                                    tb_value_t value);
+      kc_em_slot_t s;
+      s           = '0;
+      s.state     = ST_VALID;
+      s.wide      = wide;
+      s.upper     = upper;
+      s.is_static = value.is_static;
+      s.result    = value.result;
+      s.key       = (wide && !upper) ? key[143:72] : key[71:0];
+      return s;
+    endfunction
+
+    function kc_stash_entry_t make_stash(logic [EM_KEY_WIDE_W-1:0] key, bit wide, tb_value_t value);
+      kc_stash_entry_t e;
+      e           = '0;
+      e.state     = ST_VALID;
+      e.wide      = wide;
+      e.is_static = value.is_static;
+      e.result    = value.result;
+      e.key       = key;
+      return e;
+    endfunction
+
+    // settled entries only; pending states never survive a command here
+    function bit slot_match(kc_em_slot_t s, logic [EM_KEY_WIDE_W-1:0] key, bit wide, bit upper);
+      return (s.state == ST_VALID) && !s.gen && (s.wide == wide) && (s.upper == upper) &&
+          (s.key == ((wide && !upper) ? key[143:72] : key[71:0]));
+    endfunction
+
+    function bit row_poisoned(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r);
+      return poison[b][r][0] || poison[b][r][1] || poison[b][r][2] || poison[b][r][3];
+    endfunction
+
+    function tb_expect run(tb_cmd cmd);
+      tb_expect  e;
+      tb_key_t   k;
+      tb_value_t value;
+      bit        poisoned;
+      bit        found;
+      int        best_lane;
+      int        best_free;
+      int        best_slot;
+      int        stash_free;
+      e              = new();
+      e.cmd          = cmd;
+      e.epoch_before = epoch;
+      e.code         = RC_OK;
+      e.observe      = 1'b1;
+      e.old_lane     = -1;
+      e.new_lane     = -1;
+      if (cmd.malformed) begin
+        e.code    = RC_BAD_COMMAND;
+        e.observe = 1'b0;
+        finish(e);
+        return e;
+      end
+
+      k = {cmd.wide, cmd.key};
+      value = '{result: cmd.result, is_static: cmd.is_static};
+      cands(cmd.key, cmd.wide, e.cand_bank, e.cand_row);
+      e.has_cands   = 1'b1;
+      e.old_present = live.exists(k);
+      if (e.old_present) e.old_value = live[k];
+      e.new_present = e.old_present;
+      e.new_value   = e.old_value;
+
+      // where the key sits now
+      found    = 1'b0;
+      poisoned = 1'b0;
+      for (int c = 0; c < EM_CAND; c++) begin
+        poisoned = poisoned || row_poisoned(e.cand_bank[c], e.cand_row[c]);
+        for (int s = 0; s < EM_SLOTS; s += (cmd.wide ? 2 : 1)) begin
+          if (!found && (cmd.wide ? (slot_match(
+                  slot[e.cand_bank[c]][e.cand_row[c]][s], cmd.key, 1'b1, 1'b0
+              ) && slot_match(
+                  slot[e.cand_bank[c]][e.cand_row[c]][s+1], cmd.key, 1'b1, 1'b1
+              )) : slot_match(
+                  slot[e.cand_bank[c]][e.cand_row[c]][s], cmd.key, 1'b0, 1'b0
+              ))) begin
+            found      = 1'b1;
+            e.old_lane = c;
+            e.old_slot = s;
+          end
+        end
+      end
+      for (int i = 0; i < STASH_N; i++) begin
+        if (!found && (stash[i].state == ST_VALID) && (stash[i].wide == cmd.wide) &&
+            (stash[i].key == cmd.key)) begin
+          found           = 1'b1;
+          e.old_in_stash  = 1'b1;
+          e.old_stash_idx = i;
+        end
+      end
+      if (found != e.old_present) begin
+        $display("MODEL: key %h placement and logical table disagree", k);
+        errors++;
+      end
+
+      if (poisoned) begin
+        e.code = RC_UNCORRECTABLE;
+      end else if (cmd.opcode == OP_EM_DELETE) begin
+        if (!found) begin
+          e.code = RC_NOT_FOUND;
+        end else begin
+          e.rows = e.old_in_stash ? 0 : 1;
+          if (e.rows > log_depth) begin
+            e.code = RC_TXN_TOO_LARGE;
+          end else begin
+            remove_old(e, cmd.wide);
+            live.delete(k);
+            em_count--;
+            e.commit      = 1'b1;
+            e.new_present = 1'b0;
+          end
+        end
+      end else if (!(found && (value == e.old_value))) begin
+        // least loaded candidate that can take the entry, ties to the lower candidate
+        best_lane = -1;
+        best_free = -1;
+        best_slot = 0;
+        for (int c = 0; c < EM_CAND; c++) begin
+          int free;
+          bit empty[EM_SLOTS];
+          bit room;
+          int pick;
+          free = 0;
+          for (int s = 0; s < EM_SLOTS; s++) begin
+            empty[s] = slot[e.cand_bank[c]][e.cand_row[c]][s].state == ST_EMPTY;
+            free += int'(empty[s]);
+          end
+          if (cmd.wide) begin
+            room = (empty[0] && empty[1]) || (empty[2] && empty[3]);
+            pick = (empty[0] && empty[1]) ? 0 : 2;
+          end else begin
+            room = free > 0;
+            pick = empty[0] ? 0 : empty[1] ? 1 : empty[2] ? 2 : 3;
+          end
+          if (room && (free > best_free)) begin
+            best_lane = c;
+            best_free = free;
+            best_slot = pick;
+          end
+        end
+        stash_free = -1;
+        for (int i = STASH_OVERFLOW_N - 1; i >= 0; i--) begin
+          if (stash[i].state == ST_EMPTY) stash_free = i;
+        end
+
+        if ((best_lane < 0) && (stash_free < 0)) begin
+          e.code = RC_TABLE_FULL;
+        end else begin
+          e.rows = ((found && !e.old_in_stash) ? 1 : 0) + ((best_lane >= 0) ? 1 : 0);
+          if (found && !e.old_in_stash && (best_lane == e.old_lane)) e.rows = 1;
+          if (e.rows > log_depth) begin
+            e.code = RC_TXN_TOO_LARGE;
+          end else begin
+            if (found) remove_old(e, cmd.wide);
+            e.placed = 1'b1;
+            if (best_lane >= 0) begin
+              e.new_lane = best_lane;
+              e.new_slot = best_slot;
+              if (cmd.wide) begin
+                slot[e.cand_bank[best_lane]][e.cand_row[best_lane]][best_slot] =
+                    make_slot(cmd.key, 1'b1, 1'b0, value);
+                slot[e.cand_bank[best_lane]][e.cand_row[best_lane]][best_slot+1] =
+                    make_slot(cmd.key, 1'b1, 1'b1, value);
+              end else begin
+                slot[e.cand_bank[best_lane]][e.cand_row[best_lane]][best_slot] =
+                    make_slot(cmd.key, 1'b0, 1'b0, value);
+              end
+            end else begin
+              e.new_in_stash = 1'b1;
+              e.new_stash_idx = stash_free;
+              stash[stash_free] = make_stash(cmd.key, cmd.wide, value);
+              e.stash_writes++;
+            end
+            live[k] = value;
+            if (!found) em_count++;
+            e.commit      = 1'b1;
+            e.new_present = 1'b1;
+            e.new_value   = value;
+          end
+        end
+      end
+
+      if (e.commit) epoch++;
+      finish(e);
+      return e;
+    endfunction
+
+    function void remove_old(tb_expect e, bit wide);
+      if (e.old_in_stash) begin
+        stash[e.old_stash_idx] = '0;
+        e.stash_writes++;
+      end else begin
+        slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot] = '0;
+        if (wide) slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot+1] = '0;
+      end
+    endfunction
+
+    function void finish(tb_expect e);
+      e.epoch_after = epoch;
+      e.em_count    = em_count;
+      if (e.has_cands) begin
+        for (int c = 0; c < EM_CAND; c++) begin
+          for (int s = 0; s < EM_SLOTS; s++) begin
+            e.rows_after[c][s] = slot[e.cand_bank[c]][e.cand_row[c]][s];
+          end
+        end
+      end
+      foreach (stash[i]) e.stash_after[i] = stash[i];
+    endfunction
+  endclass
+
+endpackage
