@@ -1,0 +1,229 @@
+module kc_hitmem_chk
+  import kc_pkg::*;
+#(
+    localparam int HitBitsW = 3,
+    localparam int HitRowW  = EM_SLOTS * HitBitsW,
+    localparam int HitAddrW = EM_BANK_IDX_W + EM_ROW_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // only the hit flag and its location are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kc_em_res_t em_res_s13,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       em_hitmem_wide_s13,
+
+    input logic           upd_hitmem_clr_valid,
+    // the request valid stands for the location's own valid bit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kc_em_hit_loc_t upd_hitmem_clr_loc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           upd_hitmem_clr_wide,
+    input logic           hitmem_host_hit_drop,
+
+    input logic                scan_hitmem_req,
+    input logic                scan_hitmem_stash,
+    input logic [HitAddrW-1:0] scan_hitmem_addr,
+    input logic                hitmem_scan_gnt,
+    input logic                hitmem_scan_rvalid,
+    input logic [ HitRowW-1:0] hitmem_scan_rdata,
+
+    input logic                sram_re,
+    input logic                sram_we,
+    input logic [HitAddrW-1:0] sram_waddr,
+    input logic [ HitRowW-1:0] sram_wdata,
+    input logic                hit_mod_valid,
+    input logic                hit_mod_write,
+    input logic                hit_mod_stash,
+    input logic [HitAddrW-1:0] hit_mod_addr,
+    input logic                hit_mod_forward,
+    input logic [ HitRowW-1:0] hit_mod_base,
+    input logic                hit_wr_write,
+    input logic [HitAddrW-1:0] hit_wr_addr,
+    input logic [ HitRowW-1:0] hit_wr_data
+);
+
+  localparam int HitDepth = EM_BANKS * EM_ROWS;
+  localparam int PipeDelay = 2;
+
+  // reference model of the bits, updated when a request is taken
+  typedef struct packed {
+    logic                valid;
+    logic [HitAddrW-1:0] addr;
+    logic [HitRowW-1:0]  data;
+    logic [HitRowW-1:0]  known;
+  } chk_expect_t;
+
+  logic                          chk_live;
+  logic                          chk_full;
+  logic                          chk_set;
+  logic                          chk_clr;
+  logic                          chk_op;
+  logic                          chk_op_set;
+  kc_em_hit_loc_t                chk_op_loc;
+  logic                          chk_op_wide;
+  logic           [HitAddrW-1:0] chk_op_addr;
+  logic           [ HitRowW-1:0] chk_op_mask;
+  logic           [ HitRowW-1:0] chk_op_bits;
+  logic           [ HitRowW-1:0] chk_model_data [   HitDepth];
+  logic           [ HitRowW-1:0] chk_model_known[   HitDepth];
+  logic           [HitBitsW-1:0] chk_model_stash[    STASH_N];
+  chk_expect_t                   chk_write_c0;
+  chk_expect_t                   chk_write_line [1:PipeDelay];
+  chk_expect_t                   chk_scan_c0;
+  chk_expect_t                   chk_scan_line  [1:PipeDelay];
+
+  // disable from a flop so that rst_n stays a pure asynchronous reset for lint
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_live <= 1'b0;
+      chk_full <= 1'b0;
+    end else begin
+      chk_live <= 1'b1;
+      chk_full <= chk_live;
+    end
+  end
+
+  // request decode
+  assign chk_set    = em_res_s13.hit;
+  assign chk_clr    = upd_hitmem_clr_valid;
+  assign chk_op     = chk_set || chk_clr;
+  assign chk_op_set = !chk_clr;
+  always_comb begin
+    chk_op_loc       = chk_clr ? upd_hitmem_clr_loc : em_res_s13.loc;
+    chk_op_loc.valid = chk_op;
+  end
+  assign chk_op_wide = chk_clr ? upd_hitmem_clr_wide : em_hitmem_wide_s13;
+  assign chk_op_addr = {chk_op_loc.bank, chk_op_loc.row};
+
+  always_comb begin
+    chk_op_mask = '0;
+    chk_op_bits = '0;
+    for (int s = 0; s < EM_SLOTS; s++) begin
+      if (s == int'(chk_op_loc.slot) || (chk_op_wide && s == int'({chk_op_loc.slot[1], !chk_op_loc.slot[0]}))) begin
+        chk_op_mask[s*HitBitsW+:HitBitsW] = '1;
+        chk_op_bits[s*HitBitsW+:HitBitsW] = {2'b00, chk_op_set};
+      end
+    end
+  end
+
+  always_comb begin
+    chk_write_c0       = '0;
+    chk_write_c0.valid = chk_op_loc.valid && !chk_op_loc.stash;
+    chk_write_c0.addr  = chk_op_addr;
+    chk_write_c0.data  = (chk_model_data[chk_op_addr] & ~chk_op_mask) | chk_op_bits;
+    chk_write_c0.known = chk_model_known[chk_op_addr] | chk_op_mask;
+    chk_scan_c0        = '0;
+    chk_scan_c0.valid  = hitmem_scan_gnt;
+    chk_scan_c0.addr   = scan_hitmem_addr;
+    if (scan_hitmem_stash) begin
+      chk_scan_c0.data  = HitRowW'(chk_model_stash[scan_hitmem_addr[STASH_IDX_W-1:0]]);
+      chk_scan_c0.known = '1;
+    end else begin
+      chk_scan_c0.data  = chk_model_data[scan_hitmem_addr];
+      chk_scan_c0.known = chk_model_known[scan_hitmem_addr];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < HitDepth; a++) begin
+        chk_model_known[a] <= '0;
+      end
+      for (int i = 0; i < STASH_N; i++) begin
+        chk_model_stash[i] <= '0;
+      end
+    end else if (chk_op) begin
+      if (chk_op_loc.stash) begin
+        chk_model_stash[chk_op_loc.stash_idx] <= {2'b00, chk_op_set};
+      end else begin
+        chk_model_known[chk_op_addr] <= chk_write_c0.known;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chk_write_c0.valid) begin
+      chk_model_data[chk_op_addr] <= chk_write_c0.data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_write_line[1] <= '0;
+      chk_scan_line[1]  <= '0;
+      chk_write_line[2] <= '0;
+      chk_scan_line[2]  <= '0;
+    end else begin
+      chk_write_line[1] <= chk_write_c0;
+      chk_scan_line[1]  <= chk_scan_c0;
+      chk_write_line[2] <= chk_write_line[1];
+      chk_scan_line[2]  <= chk_scan_line[1];
+    end
+  end
+
+  // arbitration
+  a_drop :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    chk_full |-> hitmem_host_hit_drop == $past(
+      chk_set && chk_clr
+  ));
+
+  a_scan_idle_only :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    hitmem_scan_gnt |-> !chk_op && scan_hitmem_req);
+
+  a_scan_served_when_idle :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    scan_hitmem_req && !chk_op |-> hitmem_scan_gnt);
+
+  a_hit_loc_valid :
+  assert property (@(posedge clk) disable iff (!chk_live) chk_set |-> em_res_s13.loc.valid);
+
+  a_wide_even :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    chk_op && chk_op_wide && !chk_op_loc.stash |-> !chk_op_loc.slot[0]);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!chk_live) !$isunknown(
+      {sram_re, sram_we, hitmem_scan_gnt, hitmem_scan_rvalid, hitmem_host_hit_drop}
+  ));
+
+  // forwarding from the write stage
+  a_forward_when_same_row :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    hit_mod_valid && hit_wr_write && hit_wr_addr == hit_mod_addr |-> hit_mod_forward);
+
+  a_forward_data :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    hit_mod_valid && hit_mod_forward && !hit_mod_stash |-> hit_mod_base == hit_wr_data);
+
+  a_write_only_rows :
+  assert property (@(posedge clk) disable iff (!chk_live) hit_wr_write |-> $past(
+      hit_mod_valid && hit_mod_write
+  ));
+
+  // nothing lost: every write and scan read equals the model on the bits it knows
+  a_write_order :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    chk_full |-> sram_we == chk_write_line[PipeDelay].valid);
+
+  a_write_data :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    chk_full && sram_we |->
+      sram_waddr == chk_write_line[PipeDelay].addr
+      && (sram_wdata & chk_write_line[PipeDelay].known)
+         == (chk_write_line[PipeDelay].data & chk_write_line[PipeDelay].known));
+
+  a_scan_order :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    chk_full |-> hitmem_scan_rvalid == chk_scan_line[PipeDelay].valid);
+
+  a_scan_data :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    chk_full && hitmem_scan_rvalid |->
+      (hitmem_scan_rdata & chk_scan_line[PipeDelay].known)
+      == (chk_scan_line[PipeDelay].data & chk_scan_line[PipeDelay].known));
+
+endmodule
