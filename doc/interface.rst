@@ -490,7 +490,9 @@ Exact-match commands
 
 ``EM_INSERT`` of a key that is not in the table adds it. ``EM_INSERT`` of a key that is already there modifies it: the
 new result and static flag replace the old ones in one commit, and the answer of a lookup is always either the whole
-old entry or the whole new one. A modify needs a free slot for the new copy, so it can fail with ``TABLE_FULL``.
+old entry or the whole new one. A modify needs a free slot for the new copy, so it can fail with ``TABLE_FULL``. An
+``EM_INSERT`` that repeats an entry exactly, with the same result and static flag, changes nothing: it is answered
+``OK`` without a commit, and the entry and its hit bits stay as they are.
 ``EM_DELETE`` removes the key, or answers ``NOT_FOUND``. An insert or a delete that reads an uncorrectable word in one
 of the key's four candidate buckets fails with ``UNCORRECTABLE`` and changes nothing.
 
@@ -732,7 +734,7 @@ Hit and age bits
 
 Every EM slot and stash entry has a hit bit and a two-bit age, set by lookups that hit it. They are not visible at
 the ports in the current release. When the update engine places an entry, it clears that slot's bits, and a lookup
-hit that meets this clear in the same cycle is dropped and counted in ``HIT_DROPS``.
+hit that meets this clear in the same cycle is dropped and counted in ``HIT_DROPS``, whichever slot the hit names.
 
 Where requests meet
 -------------------
@@ -749,8 +751,8 @@ Where requests meet
      - As stated in `Register window`_: old or new, never a mix.
    * - A counter event and a snapshot
      - As stated in `Counters`_.
-   * - A lookup hit and the update engine's clear of the same slot's hit bits
-     - The clear wins and the hit update is dropped and counted.
+   * - A lookup hit and the update engine's clear of hit bits in the same cycle
+     - The clear wins, and the hit update is dropped and counted, whichever slot it names.
    * - A command and the init sweep
      - The command waits until the sweep has ended.
    * - An AXI4-Lite access in the first cycle after reset

@@ -1,0 +1,18 @@
+rtl/chk/kc_fifo_chk.sv
+rtl/chk/kc_tmem_bank_chk.sv
+rtl/chk/kc_tmem_bind.sv
+rtl/chk/kc_keybld_chk.sv
+rtl/chk/kc_keybld_bind.sv
+rtl/chk/kc_em_lkp_chk.sv
+rtl/chk/kc_em_stash_chk.sv
+rtl/chk/kc_hitmem_chk.sv
+rtl/chk/kc_resolve_chk.sv
+rtl/chk/kc_em_bind.sv
+rtl/chk/kc_upd_ctrl_chk.sv
+rtl/chk/kc_upd_em_chk.sv
+rtl/chk/kc_upd_bind.sv
+rtl/chk/kc_host_regs_chk.sv
+rtl/chk/kc_host_cmd_chk.sv
+rtl/chk/kc_host_bind.sv
+rtl/chk/kc_alpm_chk.sv
+rtl/chk/kc_alpm_bind.sv
