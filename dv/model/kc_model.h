@@ -1,0 +1,214 @@
+#pragma once
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <utility>
+#include <vector>
+
+namespace kc {
+
+constexpr int kBanks = 8;
+constexpr int kRows = 1024;
+constexpr int kSlots = 4;
+constexpr int kTableSlots = kBanks * kRows * kSlots;
+constexpr int kStash = 64;
+constexpr int kStashOverflow = 60;
+constexpr int kCodewordBits = 111;
+
+enum Opcode : uint8_t { kEmInsert = 0x10, kEmDelete = 0x11 };
+enum Code : uint8_t {
+  kOk = 0,
+  kTableFull = 1,
+  kChainTooLong = 2,
+  kUnsupportedMask = 3,
+  kNotFound = 4,
+  kUncorrectable = 5,
+  kAborted = 6,
+  kTxnTooLarge = 7,
+  kBadCommand = 8
+};
+
+struct Sel {
+  uint8_t pv_byte = 0;
+  uint8_t mask = 0;
+};
+
+struct Profile {
+  bool em_enable = false, em_wide = false, lpm_enable = false, lpm_ipv6 = false, acl_enable = false, acl_wide = false;
+  uint16_t lpm_vrf = 0;
+  uint16_t acl_range_mask = 0;
+  Sel em_sel[18];
+  Sel lpm_sel[10];
+  Sel acl_sel[38];
+  std::array<uint32_t, 30> window_words() const;
+  static Profile from_window(const std::array<uint32_t, 30>& words);
+};
+
+struct RangeCfg {
+  bool enable = false;
+  uint8_t pv_byte = 0;
+  uint16_t low = 0, high = 0;
+};
+
+struct Pv {
+  std::array<uint8_t, 64> bytes{};
+};
+
+struct EmKey {
+  bool wide = false;
+  std::array<uint8_t, 18> bytes{};
+  bool operator==(const EmKey& other) const { return wide == other.wide && bytes == other.bytes; }
+};
+
+struct Record {
+  uint16_t epoch = 0;
+  uint8_t profile = 0;
+  bool init_miss = false, em_valid = false, em_hit = false, em_stash = false, em_err = false;
+  uint32_t em_result = 0;
+  bool lpm_valid = false, lpm_hit = false, lpm_err = false;
+  uint8_t lpm_source = 0;
+  uint16_t lpm_nexthop = 0;
+  bool acl_valid = false, acl_hit = false, acl_err = false, acl_overflow = false;
+  uint32_t acl_action = 0;
+  uint16_t acl_priority = 0, acl_rule_id = 0;
+  uint16_t range_hits = 0;
+  static Record unpack(const uint32_t* words);
+  void pack(uint32_t* words) const;
+  bool operator==(const Record& other) const;
+  bool operator!=(const Record& other) const { return !(*this == other); }
+};
+std::string to_string(const Record& record);
+std::string diff(const Record& got, const Record& want);
+
+struct Receipt {
+  uint8_t opcode = 0, code = 0;
+  uint16_t cookie = 0, epoch = 0, info = 0;
+  static Receipt unpack(uint64_t beat);
+  uint64_t pack() const;
+  bool operator==(const Receipt& other) const { return pack() == other.pack(); }
+};
+
+std::vector<uint64_t> cmd_em_insert(const EmKey& key, uint32_t result, bool is_static, uint16_t cookie);
+std::vector<uint64_t> cmd_em_delete(const EmKey& key, uint16_t cookie);
+
+uint32_t crc32c(const uint8_t* data, size_t len);
+uint32_t hash_mix(uint32_t x);
+
+struct Bucket {
+  int bank;
+  int row;
+};
+std::array<Bucket, 4> em_candidates(const EmKey& key, uint32_t seed_a, uint32_t seed_b);
+
+// free_masks: bit s set when slot s of candidate bucket b is free; bucket -1 means no room
+struct Placement {
+  int bucket = -1;
+  int slot = -1;
+};
+Placement place_in_buckets(const std::array<uint8_t, 4>& free_masks, bool wide);
+
+// key building
+EmKey em_key(const Profile& profile, const Pv& pv);
+uint16_t range_hits(const std::array<RangeCfg, 16>& ranges, const Profile& profile, const Pv& pv);
+struct LpmKey {
+  bool ipv6 = false;
+  uint16_t vrf = 0;
+  uint64_t address = 0;
+};
+LpmKey lpm_key(const Profile& profile, const Pv& pv);
+std::vector<uint8_t> acl_key(const Profile& profile, const Pv& pv, uint16_t range_bits);
+
+// where an entry sits at the committed epoch
+struct Location {
+  bool found = false;
+  bool stash = false;
+  int bank = -1, row = -1, slot = -1, entry = -1;
+  uint32_t result = 0;
+  bool is_static = false;
+};
+
+class Model {
+ public:
+  Model();
+  void reset();
+  void set_profile(int index, const Profile& p);
+  void set_range(int n, const RangeCfg& r);
+  void set_seeds(uint32_t a, uint32_t b);
+  Receipt command(const std::vector<uint64_t>& beats);
+  void arm_injection(int table, int slot, bool double_bit, int bit_a, int bit_b);
+  bool injection_armed() const { return injection_.armed; }
+  Record expected(const Pv& pv, int profile_index, uint16_t epoch, bool init_miss) const;
+  std::string check(const Pv& pv, int profile_index, bool init_miss, const Record& got) const;
+  uint16_t epoch() const { return static_cast<uint16_t>(current_); }
+  void retire_before(uint16_t epoch);
+  size_t em_count() const { return count_; }
+  // counts of the settled rows of the stamped epoch
+  std::pair<int, int> lookup_ecc_counts(const Pv& pv, int profile_index, uint16_t epoch) const;
+  // {corrected min, corrected max, uncorrectable min, uncorrectable max} over every row state the lookup may read
+  std::array<int, 4> lookup_ecc_bounds(const Pv& pv, int profile_index, uint16_t epoch) const;
+  Location locate(const EmKey& key) const;
+  const Profile& profile(int index) const { return profiles_[index & 63]; }
+  uint32_t seed_a() const { return seed_a_; }
+  uint32_t seed_b() const { return seed_b_; }
+
+  // the settle of a command is a read-modify-write of its rows, so a single-bit flip made by the
+  // command's first write is corrected there; clear this to keep it until the row's next command
+  bool settle_corrects = true;
+
+ private:
+  enum Kind : uint8_t { kEmpty, kNarrow, kWideHead, kWideTail };
+  enum Err : uint8_t { kClean, kCorrectable, kBroken };
+  struct Slot {
+    uint8_t kind = kEmpty;
+    uint8_t err = kClean;
+    bool is_static = false;
+    uint32_t result = 0;
+    std::array<uint8_t, 18> key{};
+  };
+  using RowErr = std::array<uint8_t, kSlots>;
+  struct Change {
+    int index;
+    Slot old;
+  };
+  struct EpochLog {
+    uint64_t number = 0;
+    std::vector<Change> undo;
+    std::vector<std::pair<int, RowErr>> transient;
+  };
+  struct View {
+    std::array<int, 4> rows{};
+    std::array<Slot, 4 * kSlots> slots{};
+    std::array<Slot, kStash> stash{};
+  };
+  struct Injection {
+    bool armed = false;
+    int table = 0, slot = 0;
+    bool double_bit = false;
+    int bit_a = 0, bit_b = 0;
+  };
+
+  uint8_t em_command(bool insert, const EmKey& key, uint32_t result, bool is_static);
+  void commit(std::vector<std::pair<int, Slot>> changes, const std::vector<int>& rows);
+  bool internal_epoch(uint16_t stamp, uint64_t& number) const;
+  uint64_t checked_epoch(uint16_t stamp) const;
+  const EpochLog* log_of(uint64_t number) const;
+  View view(const EmKey& key, uint64_t number) const;
+  std::array<std::vector<RowErr>, 4> row_states(const View& v, uint64_t number) const;
+  Record base_record(const Pv& pv, int profile_index, uint16_t epoch, bool init_miss) const;
+  static void answer(const View& v, const std::array<RowErr, 4>& errs, const EmKey& key, Record& r);
+
+  std::array<Profile, 64> profiles_;
+  std::array<RangeCfg, 16> ranges_;
+  uint32_t seed_a_ = 0, seed_b_ = 0;
+  std::vector<Slot> slots_;
+  std::array<Slot, kStash> stash_;
+  size_t count_ = 0;
+  uint64_t current_ = 0, oldest_ = 0;
+  std::deque<EpochLog> history_;
+  Injection injection_;
+};
+
+}  // namespace kc

@@ -1,0 +1,557 @@
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#include "kc_model.h"
+
+using namespace kc;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void expect(bool ok, const char* what, int line) {
+  if (ok) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL line %d: %s\n", line, what);
+  }
+}
+
+#define EXPECT(cond) expect((cond), #cond, __LINE__)
+
+uint32_t key_crc(const EmKey& key) { return crc32c(key.bytes.data(), key.wide ? 18 : 9); }
+
+// chooses the last four key bytes so that the key's crc equals target; crc-32c is affine in
+// the key bits for a fixed length, so this is a 32 by 32 solve over gf(2)
+EmKey forge(EmKey key, uint32_t target) {
+  int n = key.wide ? 18 : 9;
+  for (int i = n - 4; i < n; ++i) key.bytes[i] = 0;
+  uint32_t base = key_crc(key);
+  uint32_t value[32] = {}, combo[32] = {};
+  bool have[32] = {};
+  for (int j = 0; j < 32; ++j) {
+    EmKey probe = key;
+    probe.bytes[n - 4 + j / 8] ^= uint8_t(1 << (j % 8));
+    uint32_t v = key_crc(probe) ^ base, c = 1u << j;
+    for (int bit = 31; bit >= 0 && v; --bit) {
+      if (!(v >> bit & 1)) continue;
+      if (!have[bit]) {
+        have[bit] = true;
+        value[bit] = v;
+        combo[bit] = c;
+        break;
+      }
+      v ^= value[bit];
+      c ^= combo[bit];
+    }
+  }
+  uint32_t need = target ^ base, choice = 0;
+  for (int bit = 31; bit >= 0; --bit) {
+    if (!(need >> bit & 1) || !have[bit]) continue;
+    need ^= value[bit];
+    choice ^= combo[bit];
+  }
+  for (int j = 0; j < 32; ++j) {
+    if (choice >> j & 1) key.bytes[n - 4 + j / 8] ^= uint8_t(1 << (j % 8));
+  }
+  return key;
+}
+
+// keys that share one crc, so they share their four candidate buckets under any seeds
+constexpr uint32_t kFamilyCrc = 0x5EED1234;
+
+EmKey family(int i, bool wide = false) {
+  EmKey key;
+  key.wide = wide;
+  key.bytes[0] = wide ? 0xB0 : 0xA0;
+  key.bytes[1] = uint8_t(i >> 8);
+  key.bytes[2] = uint8_t(i);
+  return forge(key, kFamilyCrc);
+}
+
+Pv pv_of(const EmKey& key) {
+  Pv pv;
+  for (int i = 0; i < 18; ++i) pv.bytes[i] = key.bytes[i];
+  return pv;
+}
+
+// profile 1 narrow, profile 2 wide, both taking pv bytes 0..17 unmasked
+void identity_profiles(Model& model) {
+  for (int wide = 0; wide < 2; ++wide) {
+    Profile p;
+    p.em_enable = true;
+    p.em_wide = wide;
+    for (int i = 0; i < 18; ++i) p.em_sel[i] = Sel{uint8_t(i), 0xFF};
+    model.set_profile(1 + wide, p);
+  }
+}
+
+Record lookup(const Model& model, const EmKey& key, uint16_t epoch) {
+  return model.expected(pv_of(key), key.wide ? 2 : 1, epoch, false);
+}
+
+uint8_t insert(Model& model, const EmKey& key, uint32_t result) {
+  return model.command(cmd_em_insert(key, result, false, 0x77)).code;
+}
+
+uint8_t erase(Model& model, const EmKey& key) { return model.command(cmd_em_delete(key, 0x78)).code; }
+
+bool at(const Model& model, const EmKey& key, const Bucket& bucket, int slot) {
+  Location where = model.locate(key);
+  return where.found && !where.stash && where.bank == bucket.bank && where.row == bucket.row && where.slot == slot;
+}
+
+bool in_stash(const Model& model, const EmKey& key, int entry) {
+  Location where = model.locate(key);
+  return where.found && where.stash && where.entry == entry;
+}
+
+void test_hash() {
+  const char* digits = "123456789";
+  EXPECT(crc32c(reinterpret_cast<const uint8_t*>(digits), 9) == 0xE3069283u);
+  EXPECT(hash_mix(0) == 0xCCCCCCCCu);
+  EXPECT(hash_mix(0x55555555u) == 0);
+  EXPECT(hash_mix(0x12345678u) == 0x5CA6D6B0u);
+
+  // seed a gives m = 0, seed b gives m = 0xcccccccc
+  EmKey key;
+  for (int i = 0; i < 9; ++i) key.bytes[i] = uint8_t(i + 1);
+  uint32_t crc = key_crc(key);
+  EXPECT(crc == 0x5A14B9F9u);
+  auto c = em_candidates(key, crc ^ 0x55555555u, crc);
+  EXPECT(c[0].bank == 0 && c[1].bank == 1 && c[0].row == 0 && c[1].row == 0);
+  EXPECT(c[2].bank == 7 && c[3].bank == 6 && c[2].row == 0xCC && c[3].row == 0xCC);
+
+  // reset seeds
+  c = em_candidates(key, 0x9E3779B9u, 0x7F4A7C15u);
+  EXPECT(c[0].bank == 2 && c[1].bank == 3 && c[0].row == 482 && c[1].row == 482);
+  EXPECT(c[2].bank == 6 && c[3].bank == 7 && c[2].row == 558 && c[3].row == 558);
+  EmKey wide;
+  wide.wide = true;
+  for (int i = 0; i < 18; ++i) wide.bytes[i] = uint8_t(i + 1);
+  c = em_candidates(wide, 0x9E3779B9u, 0x7F4A7C15u);
+  EXPECT(c[0].bank == 3 && c[1].bank == 2 && c[0].row == 581);
+  EXPECT(c[2].bank == 5 && c[3].bank == 4 && c[2].row == 631);
+  EXPECT(key_crc(family(1)) == kFamilyCrc && key_crc(family(2, true)) == kFamilyCrc);
+}
+
+void test_encoding() {
+  EmKey narrow;
+  for (int i = 0; i < 9; ++i) narrow.bytes[i] = uint8_t(i + 1);
+  auto beats = cmd_em_insert(narrow, 0xABCDEF, true, 0x1234);
+  EXPECT(beats.size() == 3);
+  EXPECT(beats[0] == 0x1002123400ABCDEFull);
+  EXPECT(beats[1] == 0x0203040506070809ull);
+  EXPECT(beats[2] == 0x01ull);
+
+  EmKey wide;
+  wide.wide = true;
+  for (int i = 0; i < 18; ++i) wide.bytes[i] = uint8_t(i + 1);
+  beats = cmd_em_delete(wide, 0xBEEF);
+  EXPECT(beats.size() == 4);
+  EXPECT(beats[0] == 0x1101BEEF00000000ull);
+  EXPECT(beats[1] == 0x0B0C0D0E0F101112ull);
+  EXPECT(beats[2] == 0x030405060708090Aull);
+  EXPECT(beats[3] == 0x0102ull);
+
+  Receipt r = Receipt::unpack(0x1008123400050000ull);
+  EXPECT(r.opcode == 0x10 && r.code == kBadCommand && r.cookie == 0x1234 && r.epoch == 5 && r.info == 0);
+  EXPECT(r.pack() == 0x1008123400050000ull);
+
+  uint32_t words[5] = {0x1357BEEF, 0, 0x50000000, 0x92AF37BC, 0x2469F};
+  Record rec = Record::unpack(words);
+  EXPECT(rec.epoch == 0x1234 && rec.profile == 0x3F && rec.em_hit && !rec.em_stash && rec.em_result == 0xABCDEF);
+  EXPECT(rec.lpm_source == 5 && rec.acl_rule_id == 0x1357 && rec.range_hits == 0xBEEF && !rec.init_miss);
+  uint32_t back[5];
+  rec.pack(back);
+  EXPECT(std::memcmp(words, back, sizeof words) == 0);
+}
+
+void test_profile_window() {
+  Profile p;
+  p.em_enable = true;
+  p.em_wide = true;
+  p.acl_wide = true;
+  p.lpm_vrf = 0xABC;
+  p.acl_range_mask = 0x1234;
+  p.acl_sel[0] = Sel{5, 0xFF};
+  p.acl_sel[2] = Sel{0x3F, 0xA5};
+  p.em_sel[0] = Sel{1, 0xF0};
+  p.lpm_sel[0] = Sel{0x2A, 0x0F};
+  auto w = p.window_words();
+  EXPECT(w[0] == 0x500005FFu);
+  EXPECT(w[1] == 0x3FAu);
+  EXPECT(w[16] == 0xA0F00000u);
+  EXPECT(w[17] == 0x2u);
+  EXPECT(w[21] == 0x1F0u);
+  EXPECT(w[28] == 0x40000000u);
+  EXPECT(w[29] == 0x31ABC123u);
+  int others = 0;
+  for (int i = 0; i < 30; ++i) others += (i != 0 && i != 1 && i != 16 && i != 17 && i != 21 && i != 28 && i != 29) && w[i];
+  EXPECT(others == 0);
+  EXPECT(Profile::from_window(w).window_words() == w);
+}
+
+void test_keys() {
+  Pv pv;
+  pv.bytes[3] = 0xAB;
+  pv.bytes[63] = 0x12;
+  pv.bytes[0] = 0x34;
+  pv.bytes[10] = 0x05;
+  pv.bytes[20] = 0xF1;
+  pv.bytes[21] = 0x23;
+  pv.bytes[22] = 0xC0;
+  pv.bytes[23] = 0xA8;
+  pv.bytes[24] = 0x01;
+  pv.bytes[25] = 0x02;
+
+  Profile p;
+  p.em_sel[0] = Sel{3, 0xFF};
+  p.em_sel[1] = Sel{63, 0x0F};
+  p.em_sel[2] = Sel{0, 0xF0};
+  p.em_sel[9] = Sel{3, 0xFF};
+  EmKey k = em_key(p, pv);
+  EXPECT(!k.wide && k.bytes[0] == 0xAB && k.bytes[1] == 0x02 && k.bytes[2] == 0x30 && k.bytes[3] == 0);
+  EXPECT(k.bytes[9] == 0);
+  p.em_wide = true;
+  k = em_key(p, pv);
+  EXPECT(k.wide && k.bytes[9] == 0xAB);
+
+  p.lpm_sel[0] = Sel{20, 0xFF};
+  p.lpm_sel[1] = Sel{21, 0xFF};
+  for (int i = 2; i < 10; ++i) p.lpm_sel[i] = Sel{uint8_t(20 + i), 0xFF};
+  p.lpm_vrf = 0x400;
+  LpmKey l = lpm_key(p, pv);
+  EXPECT(l.vrf == 0x523 && l.address == 0xC0A80102u);
+  p.lpm_ipv6 = true;
+  EXPECT(lpm_key(p, pv).address == 0xC0A8010200000000ull);
+
+  // checker 0 wraps from byte 63 to byte 0, checker 1 sits on both bounds
+  std::array<RangeCfg, 16> ranges{};
+  ranges[0] = RangeCfg{true, 63, 0x1234, 0x1234};
+  ranges[1] = RangeCfg{true, 10, 0x0500, 0x0500};
+  ranges[2] = RangeCfg{true, 10, 0x0501, 0xFFFF};
+  ranges[3] = RangeCfg{false, 10, 0, 0xFFFF};
+  ranges[4] = RangeCfg{true, 10, 0, 0xFFFF};
+  p.acl_range_mask = 0x000F;
+  EXPECT(range_hits(ranges, p, pv) == 0x3);
+  p.acl_range_mask = 0xFFFE;
+  EXPECT(range_hits(ranges, p, pv) == 0x12);
+
+  p.acl_sel[0] = Sel{3, 0x0F};
+  p.acl_sel[17] = Sel{63, 0xFF};
+  auto a = acl_key(p, pv, 0xBEEF);
+  EXPECT(a.size() == 20 && a[0] == 0x0B && a[17] == 0x12 && a[18] == 0xBE && a[19] == 0xEF);
+  p.acl_wide = true;
+  EXPECT(acl_key(p, pv, 0).size() == 40);
+
+  // record of a model lookup carries range bits and profile
+  Model model;
+  p.em_enable = false;
+  model.set_profile(9, p);
+  for (int i = 0; i < 16; ++i) model.set_range(i, ranges[i]);
+  Record r = model.expected(pv, 9, 0, false);
+  EXPECT(r.profile == 9 && r.range_hits == 0x12 && !r.em_valid && !r.acl_valid && !r.lpm_valid);
+  r = model.expected(pv, 9, 0, true);
+  EXPECT(r.init_miss && r.range_hits == 0x12);
+}
+
+void test_place_rule() {
+  auto same = [](Placement p, int bucket, int slot) { return p.bucket == bucket && p.slot == slot; };
+  EXPECT(same(place_in_buckets({15, 15, 15, 15}, false), 0, 0));
+  EXPECT(same(place_in_buckets({14, 15, 15, 15}, false), 1, 0));
+  EXPECT(same(place_in_buckets({0, 0, 0, 0}, false), -1, -1));
+  EXPECT(same(place_in_buckets({8, 4, 0, 0}, false), 0, 3));
+  EXPECT(same(place_in_buckets({0, 6, 0, 14}, false), 3, 1));
+  EXPECT(same(place_in_buckets({13, 3, 5, 0}, true), 0, 2));
+  EXPECT(same(place_in_buckets({5, 12, 3, 0}, true), 1, 2));
+  EXPECT(same(place_in_buckets({11, 15, 0, 0}, true), 1, 0));
+  EXPECT(same(place_in_buckets({5, 10, 9, 6}, true), -1, -1));
+  EXPECT(same(place_in_buckets({7, 0, 0, 0}, true), 0, 0));
+}
+
+void test_placement() {
+  Model model;
+  identity_profiles(model);
+  auto c = em_candidates(family(0), model.seed_a(), model.seed_b());
+
+  // sixteen narrow keys spread over the buckets, then the stash, then full
+  for (int i = 0; i < 16; ++i) EXPECT(insert(model, family(i), 0x100 + i) == kOk);
+  bool spread = true;
+  for (int i = 0; i < 16; ++i) spread = spread && at(model, family(i), c[i % 4], i / 4);
+  EXPECT(spread);
+  for (int i = 16; i < 76; ++i) EXPECT(insert(model, family(i), 0x100 + i) == kOk);
+  bool stashed = true;
+  for (int i = 16; i < 76; ++i) stashed = stashed && in_stash(model, family(i), i - 16);
+  EXPECT(stashed);
+  EXPECT(model.em_count() == 76 && model.epoch() == 76);
+  Receipt full = model.command(cmd_em_insert(family(76), 1, false, 0xCAFE));
+  EXPECT(full.code == kTableFull && full.epoch == 76 && full.cookie == 0xCAFE && full.opcode == kEmInsert);
+  EXPECT(model.command(cmd_em_insert(family(3), 9, false, 1)).code == kTableFull);
+  EXPECT(model.locate(family(3)).result == 0x103);
+
+  Record r = lookup(model, family(20), 76);
+  EXPECT(r.em_valid && r.em_hit && r.em_stash && r.em_result == 0x100 + 20 && !r.em_err);
+  r = lookup(model, family(5), 76);
+  EXPECT(r.em_hit && !r.em_stash && r.em_result == 0x105);
+  EXPECT(!lookup(model, family(76), 76).em_hit);
+
+  // a freed stash entry is reused lowest first
+  EXPECT(erase(model, family(30)) == kOk && erase(model, family(25)) == kOk);
+  EXPECT(erase(model, family(25)) == kNotFound);
+  EXPECT(insert(model, family(80), 1) == kOk && in_stash(model, family(80), 9));
+  EXPECT(insert(model, family(81), 1) == kOk && in_stash(model, family(81), 14));
+  EXPECT(model.em_count() == 76);
+
+  // wide entries need an aligned pair
+  Model fresh;
+  identity_profiles(fresh);
+  for (int i = 0; i < 16; ++i) insert(fresh, family(i), i);
+  for (int i : {4, 12, 13, 10, 14, 3, 7}) EXPECT(erase(fresh, family(i)) == kOk);
+  EXPECT(insert(fresh, family(0, true), 0xA) == kOk && at(fresh, family(0, true), c[2], 2));
+  EXPECT(insert(fresh, family(1, true), 0xB) == kOk && at(fresh, family(1, true), c[3], 0));
+  EXPECT(insert(fresh, family(2, true), 0xC) == kOk && in_stash(fresh, family(2, true), 0));
+  EXPECT(insert(fresh, family(16), 0xD) == kOk && at(fresh, family(16), c[0], 1));
+  r = lookup(fresh, family(0, true), fresh.epoch());
+  EXPECT(r.em_hit && !r.em_stash && r.em_result == 0xA);
+  r = lookup(fresh, family(2, true), fresh.epoch());
+  EXPECT(r.em_hit && r.em_stash && r.em_result == 0xC);
+
+  // a modify places a new copy while the old one still holds its slot
+  Model modify;
+  identity_profiles(modify);
+  EXPECT(insert(modify, family(0), 1) == kOk && at(modify, family(0), c[0], 0));
+  EXPECT(insert(modify, family(0), 2) == kOk && at(modify, family(0), c[1], 0));
+  EXPECT(insert(modify, family(0), 3) == kOk && at(modify, family(0), c[0], 0));
+  EXPECT(modify.em_count() == 1 && modify.epoch() == 3);
+  r = lookup(modify, family(0), 3);
+  EXPECT(r.em_hit && r.em_result == 3);
+  Location where = modify.locate(family(0));
+  EXPECT(modify.command(cmd_em_insert(family(0), 4, true, 0)).code == kOk);
+  EXPECT(modify.locate(family(0)).is_static && !where.is_static);
+}
+
+void test_malformed() {
+  Model model;
+  EmKey key = family(1);
+  auto good = cmd_em_insert(key, 5, false, 0x42);
+  std::vector<std::vector<uint64_t>> bad;
+  bad.push_back({0x0100005500000000ull});
+  bad.push_back({0x0200000100000000ull});
+  bad.push_back({0x2000000200000000ull, 0, 0});
+  bad.push_back({0x4200000300000000ull});
+  bad.push_back({good[0], good[1]});
+  bad.push_back({good[0], good[1], good[2], 0});
+  bad.push_back({good[0] | 1ull << 48, good[1], good[2]});
+  bad.push_back({good[0], good[1], good[2] | 1ull << 8});
+  bad.push_back({good[0], good[1], good[2] | 1ull << 63});
+  auto wide = cmd_em_delete(family(1, true), 0x43);
+  bad.push_back({wide[0], wide[1], wide[2], wide[3] | 1ull << 16});
+  bad.push_back({wide[0], wide[1], wide[2], wide[3], 0});
+  bad.push_back({0x1300000000000000ull, 0, 0});
+  for (auto& beats : bad) {
+    Receipt r = model.command(beats);
+    EXPECT(r.code == kBadCommand && r.opcode == uint8_t(beats[0] >> 56) && r.cookie == uint16_t(beats[0] >> 32) &&
+           r.epoch == 0 && r.info == 0);
+  }
+  EXPECT(model.em_count() == 0);
+  EXPECT(model.command(cmd_em_delete(key, 7)).code == kNotFound && model.epoch() == 0);
+
+  // unused flag bits and arg[31:24] are ignored, key bit 7 of the last beat is data
+  auto odd = good;
+  odd[0] |= 0xFCull << 48 | 0xFFull << 24;
+  Receipt r = model.command(odd);
+  EXPECT(r.code == kOk && r.epoch == 1 && r.cookie == 0x42 && model.locate(key).result == 5);
+  EmKey high = key;
+  high.bytes[0] = 0xFF;
+  EXPECT(model.command(cmd_em_insert(high, 6, false, 0)).code == kOk && model.locate(high).found);
+}
+
+void test_epochs() {
+  Model model;
+  identity_profiles(model);
+  EmKey key = family(7);
+  EXPECT(insert(model, key, 0x111) == kOk);
+  EXPECT(insert(model, key, 0x222) == kOk);
+  EXPECT(erase(model, key) == kOk);
+  EXPECT(model.epoch() == 3);
+  EXPECT(!lookup(model, key, 0).em_hit);
+  EXPECT(lookup(model, key, 1).em_result == 0x111);
+  EXPECT(lookup(model, key, 2).em_result == 0x222);
+  EXPECT(!lookup(model, key, 3).em_hit);
+
+  Record good = lookup(model, key, 1);
+  EXPECT(model.check(pv_of(key), 1, false, good).empty());
+  Record bad = good;
+  bad.em_result = 0x222;
+  EXPECT(!model.check(pv_of(key), 1, false, bad).empty());
+  bad = good;
+  bad.em_stash = true;
+  EXPECT(!model.check(pv_of(key), 1, false, bad).empty());
+  Record init = model.expected(pv_of(key), 1, 2, true);
+  EXPECT(init.init_miss && init.em_valid && !init.em_hit && init.em_result == 0);
+  EXPECT(model.check(pv_of(key), 1, true, init).empty());
+
+  model.retire_before(2);
+  EXPECT(!model.check(pv_of(key), 1, false, good).empty());
+  EXPECT(lookup(model, key, 2).em_result == 0x222);
+  good.epoch = 7;
+  EXPECT(!model.check(pv_of(key), 1, false, good).empty());
+
+  // wrap from 0xffff to 0
+  Model wrap;
+  identity_profiles(wrap);
+  bool ok = true;
+  for (int n = 1; n <= 65536; ++n) {
+    ok = ok && (n % 2 ? insert(wrap, key, n) : erase(wrap, key)) == kOk;
+    wrap.retire_before(uint16_t(wrap.epoch() - 2));
+  }
+  EXPECT(ok && wrap.epoch() == 0);
+  EXPECT(lookup(wrap, key, 0xFFFF).em_result == 65535 && !lookup(wrap, key, 0).em_hit);
+  EXPECT(lookup(wrap, key, 0xFFFE).em_hit == false);
+  EXPECT(insert(wrap, key, 9) == kOk && wrap.epoch() == 1 && lookup(wrap, key, 1).em_result == 9);
+}
+
+void test_injection() {
+  Pv none;
+  auto c = em_candidates(family(0), 0x9E3779B9u, 0x7F4A7C15u);
+
+  // double flip in a neighbour slot
+  Model model;
+  identity_profiles(model);
+  model.arm_injection(0, 1, true, 3, 40);
+  EXPECT(insert(model, family(0), 0x55) == kOk && !model.injection_armed());
+  Record r = lookup(model, family(0), 1);
+  EXPECT(r.em_hit && r.em_err && r.em_result == 0x55);
+  EXPECT(model.lookup_ecc_counts(pv_of(family(0)), 1, 1) == std::make_pair(0, 1));
+  EXPECT(model.lookup_ecc_counts(pv_of(family(0)), 1, 0) == std::make_pair(0, 0));
+  Receipt stuck = model.command(cmd_em_insert(family(1), 1, false, 3));
+  EXPECT(stuck.code == kUncorrectable && stuck.epoch == 1);
+  EXPECT(erase(model, family(0)) == kUncorrectable && model.em_count() == 1);
+
+  // a lookup of the older epoch may see the row before or after the write
+  Record old = lookup(model, family(0), 0);
+  EXPECT(!old.em_hit && !old.em_err);
+  EXPECT(model.check(pv_of(family(0)), 1, false, old).empty());
+  old.em_err = true;
+  EXPECT(model.check(pv_of(family(0)), 1, false, old).empty());
+  r.em_err = false;
+  EXPECT(!model.check(pv_of(family(0)), 1, false, r).empty());
+  auto bounds = model.lookup_ecc_bounds(pv_of(family(0)), 1, 0);
+  EXPECT(bounds[0] == 0 && bounds[1] == 0 && bounds[2] == 0 && bounds[3] == 1);
+
+  // a key whose rows avoid the broken one is unaffected
+  EmKey other;
+  for (int i = 0; i < 9; ++i) other.bytes[i] = uint8_t(i + 1);
+  bool apart = true;
+  for (auto& b : em_candidates(other, 0x9E3779B9u, 0x7F4A7C15u)) apart = apart && !(b.bank == c[0].bank && b.row == c[0].row);
+  EXPECT(apart);
+  EXPECT(insert(model, other, 0x66) == kOk && !lookup(model, other, 2).em_err);
+
+  // double flip on the new entry itself
+  Model self;
+  identity_profiles(self);
+  self.arm_injection(0, 0, true, 1, 2);
+  EXPECT(insert(self, family(0), 0x55) == kOk && self.em_count() == 1);
+  r = lookup(self, family(0), 1);
+  EXPECT(!r.em_hit && r.em_err && r.em_result == 0);
+
+  // single flip, corrected by the settle or kept until the row's next write
+  for (int keep = 0; keep < 2; ++keep) {
+    Model single;
+    single.settle_corrects = !keep;
+    identity_profiles(single);
+    single.arm_injection(0, 0, false, 5, 0);
+    insert(single, family(0), 1);
+    auto counts = single.lookup_ecc_counts(pv_of(family(0)), 1, 1);
+    EXPECT(counts == std::make_pair(keep, 0));
+    bounds = single.lookup_ecc_bounds(pv_of(family(0)), 1, 1);
+    EXPECT(bounds[0] == keep && bounds[1] == 1 && bounds[3] == 0);
+    r = lookup(single, family(0), 1);
+    EXPECT(r.em_hit && !r.em_err);
+    for (int i = 1; i < 4; ++i) insert(single, family(i), 1);
+    EXPECT(single.lookup_ecc_counts(pv_of(family(0)), 1, 4).first == keep);
+    insert(single, family(4), 1);
+    EXPECT(single.lookup_ecc_counts(pv_of(family(0)), 1, 5).first == 0);
+  }
+
+  // positions that cancel or fall outside the codeword
+  struct Case {
+    bool double_bit;
+    int a, b, corrected;
+  };
+  for (Case k : {Case{true, 7, 7, 0}, Case{false, 111, 0, 0}, Case{true, 7, 200, 1}, Case{false, 110, 110, 1}}) {
+    Model m;
+    m.settle_corrects = false;
+    identity_profiles(m);
+    m.arm_injection(0, 2, k.double_bit, k.a, k.b);
+    insert(m, family(0), 1);
+    EXPECT(!m.injection_armed());
+    EXPECT(m.lookup_ecc_counts(pv_of(family(0)), 1, 1) == std::make_pair(k.corrected, 0));
+  }
+
+  // the arm waits for a row write to the em table
+  Model wait;
+  identity_profiles(wait);
+  for (int i = 0; i < 16; ++i) insert(wait, family(i), i);
+  wait.arm_injection(0, 2, true, 0, 1);
+  EXPECT(erase(wait, family(99)) == kNotFound && wait.injection_armed());
+  EXPECT(insert(wait, family(16), 1) == kOk && in_stash(wait, family(16), 0) && wait.injection_armed());
+  EXPECT(erase(wait, family(16)) == kOk && wait.injection_armed());
+  EXPECT(erase(wait, family(0)) == kOk && !wait.injection_armed());
+  r = lookup(wait, family(8), wait.epoch());
+  EXPECT(!r.em_hit && r.em_err);
+  r = lookup(wait, family(8), uint16_t(wait.epoch() - 1));
+  EXPECT(r.em_hit && !r.em_err);
+  Model other_table;
+  identity_profiles(other_table);
+  other_table.arm_injection(1, 0, true, 0, 1);
+  insert(other_table, family(0), 1);
+  EXPECT(other_table.injection_armed() && !lookup(other_table, family(0), 1).em_err);
+
+  // the new copy's row is written first and takes the flip
+  EmKey probe;
+  bool shares = false;
+  for (int i = 0; i < 1000000 && !shares; ++i) {
+    probe.bytes[0] = uint8_t(i >> 16);
+    probe.bytes[1] = uint8_t(i >> 8);
+    probe.bytes[2] = uint8_t(i);
+    int hits = 0;
+    for (auto& b : em_candidates(probe, 0x9E3779B9u, 0x7F4A7C15u)) {
+      hits += (b.bank == c[1].bank && b.row == c[1].row) - 2 * (b.bank == c[0].bank && b.row == c[0].row);
+    }
+    shares = hits == 1;
+  }
+  EXPECT(shares);
+  Model moved;
+  identity_profiles(moved);
+  insert(moved, family(0), 1);
+  moved.arm_injection(0, 3, true, 0, 1);
+  EXPECT(insert(moved, family(0), 2) == kOk && at(moved, family(0), c[1], 0));
+  EXPECT(moved.lookup_ecc_counts(pv_of(probe), 1, 2) == std::make_pair(0, 1));
+
+  // a lookup with em disabled reads nothing
+  EXPECT(model.lookup_ecc_counts(none, 0, model.epoch()) == std::make_pair(0, 0));
+  model.reset();
+  EXPECT(model.epoch() == 0 && model.em_count() == 0 && !model.injection_armed());
+  EXPECT(model.profile(1).em_enable == false && model.seed_a() == 0x9E3779B9u);
+}
+
+}  // namespace
+
+int main() {
+  test_hash();
+  test_encoding();
+  test_profile_window();
+  test_keys();
+  test_place_rule();
+  test_placement();
+  test_malformed();
+  test_epochs();
+  test_injection();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
