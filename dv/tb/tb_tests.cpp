@@ -1,0 +1,1292 @@
+#include "tb_tests.h"
+
+#include <algorithm>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "tb_keys.h"
+
+namespace tb {
+namespace {
+
+// profile slots used by the tests
+constexpr int kNarrow = 1;
+constexpr int kWide = 2;
+constexpr int kNarrowMasked = 3;
+constexpr int kNoEm = 4;
+constexpr int kWideMasked = 5;
+constexpr int kRewritten = 6;
+
+constexpr uint64_t kHeader = 0;
+
+uint64_t header(uint8_t opcode, uint8_t flags, uint16_t cookie, uint32_t arg) {
+  return (static_cast<uint64_t>(opcode) << 56) | (static_cast<uint64_t>(flags) << 48) |
+         (static_cast<uint64_t>(cookie) << 32) | arg;
+}
+
+uint16_t cookie_of(const std::vector<uint64_t>& beats) { return static_cast<uint16_t>(beats[kHeader] >> 32); }
+
+void expect(bool condition, const std::string& what) {
+  if (!condition) throw TestFail(what);
+}
+
+// lookup traffic over a pool of keys, present or not
+struct Traffic {
+  std::vector<int> narrow_profiles{kNarrow};
+  std::vector<int> wide_profiles{kWide};
+  std::vector<int> other_profiles;
+  std::vector<kc::EmKey> keys;
+  double random_share = 0.1;
+};
+
+PvDriver::Source traffic_source(Env& env, std::shared_ptr<Traffic> traffic) {
+  return [&env, traffic](Rng& rng, Lookup& out) {
+    if (traffic->keys.empty() || rng.chance(traffic->random_share)) {
+      std::vector<int> all = traffic->narrow_profiles;
+      all.insert(all.end(), traffic->wide_profiles.begin(), traffic->wide_profiles.end());
+      all.insert(all.end(), traffic->other_profiles.begin(), traffic->other_profiles.end());
+      out.profile = static_cast<uint8_t>(rng.chance(0.1) ? rng.range(0, 63) : all[rng.range(0, all.size() - 1)]);
+      for (auto& b : out.pv.bytes) b = rng.u8();
+      return true;
+    }
+    const kc::EmKey& key = traffic->keys[rng.range(0, traffic->keys.size() - 1)];
+    const auto& profiles = key.wide ? traffic->wide_profiles : traffic->narrow_profiles;
+    const int index = profiles[rng.range(0, profiles.size() - 1)];
+    out = lookup_for(index, env.sb.profile(index), key, rng);
+    return true;
+  };
+}
+
+kc::Profile no_em_profile(Rng& rng) {
+  kc::Profile p = em_profile_masked(false, 8, rng);
+  p.em_enable = false;
+  p.lpm_enable = true;
+  p.acl_enable = true;
+  p.lpm_ipv6 = rng.chance(0.5);
+  p.acl_wide = rng.chance(0.5);
+  return p;
+}
+
+kc::RangeCfg random_range(Rng& rng) {
+  kc::RangeCfg r;
+  r.enable = rng.chance(0.8);
+  r.pv_byte = static_cast<uint8_t>(rng.range(0, 63));
+  const uint16_t a = static_cast<uint16_t>(rng.u32()), b = static_cast<uint16_t>(rng.u32());
+  r.low = std::min(a, b);
+  r.high = std::max(a, b);
+  if (rng.chance(0.2)) std::swap(r.low, r.high);
+  return r;
+}
+
+// the usual profiles, with every range checker set
+void setup_profiles(Env& env, Traffic& traffic) {
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.write_profile(kWide, em_profile(true, 20));
+  env.write_profile(kNarrowMasked, em_profile_masked(false, 40, env.rng));
+  env.write_profile(kNoEm, no_em_profile(env.rng));
+  env.write_profile(kWideMasked, em_profile_masked(true, 44, env.rng));
+  for (int n = 0; n < 16; ++n) env.write_range(n, random_range(env.rng));
+  traffic.narrow_profiles = {kNarrow, kNarrow, kNarrowMasked};
+  traffic.wide_profiles = {kWide, kWide, kWideMasked};
+  traffic.other_profiles = {kNoEm};
+}
+
+std::shared_ptr<Traffic> default_traffic(Env& env) {
+  auto traffic = std::make_shared<Traffic>();
+  setup_profiles(env, *traffic);
+  return traffic;
+}
+
+// keys for the masked profiles as well, so those lookups hit too
+kc::EmKey pool_key(Env& env, bool wide) {
+  if (env.rng.chance(0.25)) return random_key_for(env.rng, env.sb.profile(wide ? kWideMasked : kNarrowMasked));
+  return random_key(env.rng, wide);
+}
+
+// commands in flight are limited so that the pool stays meaningful
+void throttle(Env& env, size_t depth) {
+  env.wait_until([&] { return env.cmd.pending() + env.sb.receipts_outstanding() <= depth; }, 200000,
+                 "the command backlog");
+}
+
+size_t count_code(Env& env, uint8_t code) {
+  size_t n = 0;
+  for (const auto& r : env.sb.receipts())
+    if (r.got.code == code) ++n;
+  return n;
+}
+
+// the hit-drop interrupt bit is set by the event the counter counts
+void expect_hit_drops_flagged(Env& env) {
+  const auto s = env.snapshot();
+  const bool flagged = env.read(reg::kIrqStatus) & reg::kIrqHitDrop;
+  expect(flagged == (s.values[cnt::kHitDrops] > 0),
+         format("HIT_DROPS is %llu and IRQ_STATUS bit 4 is %d", (unsigned long long)s.values[cnt::kHitDrops], flagged));
+}
+
+// seed writes land only while the table is empty
+void write_seeds(Env& env, uint32_t a, uint32_t b, bool takes) {
+  const uint32_t old_a = env.read(reg::kEmSeedA), old_b = env.read(reg::kEmSeedB);
+  env.write(reg::kEmSeedA, a);
+  env.write(reg::kEmSeedB, b);
+  const uint32_t got_a = env.read(reg::kEmSeedA), got_b = env.read(reg::kEmSeedB);
+  const uint32_t want_a = takes ? a : old_a, want_b = takes ? b : old_b;
+  expect(got_a == want_a && got_b == want_b,
+         format("seeds read 0x%08x 0x%08x after writing 0x%08x 0x%08x with %s table, expected 0x%08x 0x%08x", got_a,
+                got_b, a, b, takes ? "an empty" : "a filled", want_a, want_b));
+  if (takes) env.model.set_seeds(a, b);
+}
+
+void em_basic(Env& env) {
+  env.start();
+  write_seeds(env, env.rng.u32(), env.rng.u32(), true);
+  auto traffic = default_traffic(env);
+
+  std::vector<kc::EmKey> narrow, wide, absent;
+  for (int i = 0; i < 24; ++i) narrow.push_back(pool_key(env, false));
+  for (int i = 0; i < 24; ++i) wide.push_back(pool_key(env, true));
+  for (int i = 0; i < 16; ++i) absent.push_back(random_key(env.rng, i & 1));
+  traffic->keys = narrow;
+  traffic->keys.insert(traffic->keys.end(), wide.begin(), wide.end());
+  traffic->keys.insert(traffic->keys.end(), absent.begin(), absent.end());
+
+  // a wide key equal to a narrow one padded with zeros must not match it
+  kc::EmKey twin = narrow[0];
+  twin.wide = true;
+  traffic->keys.push_back(twin);
+  env.lookups(traffic_source(env, traffic), 1.0);
+
+  // inserts
+  for (size_t i = 0; i < narrow.size(); ++i) {
+    env.insert(narrow[i], env.rng.u32(), env.rng.chance(0.3));
+    env.insert(wide[i], env.rng.u32(), env.rng.chance(0.3));
+  }
+  env.wait_commands();
+  env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
+  write_seeds(env, env.rng.u32(), env.rng.u32(), false);
+
+  // modifies
+  for (int i = 0; i < 10; ++i) {
+    env.insert(narrow[i], env.rng.u32(), env.rng.chance(0.5));
+    env.insert(wide[i + 5], env.rng.u32(), env.rng.chance(0.5));
+  }
+  env.wait_commands();
+
+  // deletes, present and absent
+  for (int i = 10; i < 18; ++i) {
+    env.remove(narrow[i]);
+    env.remove(wide[i]);
+  }
+  for (int i = 0; i < 4; ++i) env.remove(absent[i]);
+  env.remove(twin);
+  env.wait_commands();
+  env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
+
+  // reinsert some and place the twin next to its narrow key
+  for (int i = 10; i < 14; ++i) env.insert(narrow[i], env.rng.u32());
+  env.insert(twin, 0xabcdef);
+  env.wait_commands();
+  env.run(400);
+
+  // interleaved modify and delete of one key, back to back
+  for (int round = 0; round < 6; ++round) {
+    env.insert(wide[0], env.rng.u32());
+    env.remove(wide[0]);
+    env.insert(wide[0], env.rng.u32(), true);
+  }
+  env.wait_commands();
+  env.run(200);
+
+  // emptied, the table takes new seeds again
+  env.drain_lookups();
+  for (const auto& key : traffic->keys) env.remove(key);
+  env.wait_commands();
+  expect(env.model.em_count() == 0, "the table did not empty");
+  write_seeds(env, env.rng.u32(), env.rng.u32(), true);
+  env.lookups(traffic_source(env, traffic), 1.0);
+  for (int i = 0; i < 8; ++i) env.insert(narrow[i], env.rng.u32());
+  for (int i = 0; i < 8; ++i) env.insert(wide[i], env.rng.u32());
+  env.wait_commands();
+  env.run(300);
+
+  const auto& stats = env.sb.stats();
+  expect(stats.em_hits > 500 && stats.em_misses > 200,
+         format("too few hits (%llu) or misses (%llu) to mean anything", (unsigned long long)stats.em_hits,
+                (unsigned long long)stats.em_misses));
+  expect(count_code(env, rc::kNotFound) >= 5, "deletes of absent keys did not get NOT_FOUND");
+}
+
+void em_random(Env& env) {
+  env.start();
+  auto traffic = default_traffic(env);
+  env.cmd.set_timing(0.5, 8, 0.3, 4);
+  env.sink.set_ready(0.5);
+  env.axi.set_timing(0.5, 4, 3);
+
+  std::vector<kc::EmKey> pool;
+  for (int i = 0; i < 48; ++i) pool.push_back(pool_key(env, i & 1));
+  // a family sharing buckets so that some keys fill them and overflow
+  auto family = same_crc_keys(random_key(env.rng, false), 24, env.rng);
+  pool.insert(pool.end(), family.begin(), family.end());
+  traffic->keys = pool;
+  env.lookups(traffic_source(env, traffic), 1.0);
+
+  // register reads and writes in the background, on both channels at once
+  env.on_cycle = [&env] {
+    if (!env.axi.busy()) {
+      static const uint16_t reads[] = {reg::kEpoch, reg::kEpoch, reg::kStatus, reg::kEmCount, reg::kIrqStatus};
+      env.read_async(env.rng.pick(reads, 5));
+      if (env.rng.chance(0.5)) env.axi.write(reg::win_data(31), env.rng.u32());
+    }
+  };
+
+  std::set<size_t> present;
+  for (int n = 0; n < 600; ++n) {
+    const size_t i = env.rng.range(0, pool.size() - 1);
+    const int choice = env.rng.range(0, 99);
+    if (choice < 60) {
+      env.insert(pool[i], env.rng.u32(), env.rng.chance(0.3));
+      present.insert(i);
+    } else if (!present.empty() && choice < 90) {
+      auto it = present.begin();
+      std::advance(it, env.rng.range(0, present.size() - 1));
+      env.remove(pool[*it]);
+      present.erase(it);
+    } else {
+      env.remove(pool[i]);
+      present.erase(i);
+    }
+    if (env.rng.chance(0.1)) env.run(env.rng.range(1, 100));
+    throttle(env, env.rng.range(1, 16));
+  }
+  env.wait_commands();
+  env.run(100);
+  env.on_cycle = nullptr;
+  expect(count_code(env, rc::kOk) > 300, "too few commands succeeded");
+  expect(env.sb.stats().em_hits > 1000, "too few lookups hit");
+}
+
+// the commit edge while lookups of the old epoch are in the pipe
+void commit_in_flight(Env& env) {
+  env.start();
+  auto traffic = default_traffic(env);
+  const kc::EmKey narrow = random_key(env.rng, false);
+  const kc::EmKey wide = random_key(env.rng, true);
+  traffic->keys = {narrow, wide};
+  traffic->narrow_profiles = {kNarrow};
+  traffic->wide_profiles = {kWide};
+  traffic->random_share = 0.05;
+  env.cmd.set_timing(0.0, 1, 0.0, 1);
+  env.sink.set_ready(1.0);
+
+  struct Seen {
+    uint64_t accepted;
+    uint16_t epoch;
+  };
+  std::vector<Seen> seen;
+  env.sb.on_result = [&](const InFlight& f, const kc::Record& r) {
+    if (f.lookup.profile == kNarrow || f.lookup.profile == kWide) seen.push_back({f.accepted, r.epoch});
+  };
+  env.lookups(traffic_source(env, traffic), 1.0);
+  env.run(100);
+
+  std::vector<CommandPtr> commands;
+  for (int round = 0; round < 8; ++round) {
+    const kc::EmKey& key = (round & 1) ? wide : narrow;
+    commands.push_back(env.insert(key, env.rng.u32()));
+    env.wait_commands();
+    env.run(env.rng.range(0, 40));
+    commands.push_back(env.insert(key, env.rng.u32(), true));
+    env.wait_commands();
+    env.run(env.rng.range(0, 40));
+    commands.push_back(env.remove(key));
+    env.wait_commands();
+    env.run(env.rng.range(0, 40));
+  }
+  // the same changes back to back
+  for (int round = 0; round < 4; ++round) {
+    commands.push_back(env.insert(narrow, env.rng.u32()));
+    commands.push_back(env.insert(wide, env.rng.u32()));
+    commands.push_back(env.insert(narrow, env.rng.u32()));
+    commands.push_back(env.remove(wide));
+    commands.push_back(env.remove(narrow));
+  }
+  env.wait_commands();
+  env.run(100);
+  env.sb.on_result = nullptr;
+
+  // every commit must have been crossed by lookups on both sides of it
+  int crossed = 0;
+  for (size_t i = 1; i < seen.size(); ++i)
+    if (seen[i].epoch == seen[i - 1].epoch + 1 && seen[i].accepted <= seen[i - 1].accepted + 2) ++crossed;
+  expect(crossed >= 30, format("only %d commits were crossed by back-to-back lookups", crossed));
+  for (const auto& command : commands)
+    expect(env.receipt_of(command).got.code == rc::kOk, "a command of the sequence did not succeed");
+}
+
+// a parse vector that builds key_a under profile a and key_b under profile b
+kc::Pv dual_pv(const kc::Profile& a, const kc::EmKey& key_a, const kc::Profile& b, const kc::EmKey& key_b, Rng& rng) {
+  kc::Pv pv = pv_for_key(a, key_a, rng);
+  for (int i = 0; i < key_bytes(b.em_wide); ++i) pv.bytes[b.em_sel[i].pv_byte & 63] = key_b.bytes[i];
+  return pv;
+}
+
+void profile_rewrite(Env& env) {
+  env.start();
+  auto traffic = default_traffic(env);
+
+  // the two settings of the rewritten profile use disjoint bytes
+  kc::Profile a = em_profile(false, 0);
+  a.acl_range_mask = 0x00ff;
+  a.lpm_enable = true;
+  kc::Profile b = em_profile(true, 24);
+  b.acl_range_mask = 0xff1f;
+  b.acl_enable = true;
+  const kc::EmKey key_a = random_key(env.rng, false);
+  const kc::EmKey key_b = random_key(env.rng, true);
+  const uint32_t result_a = 0x111111, result_b = 0x222222;
+  env.write_profile(kRewritten, a);
+  env.insert(key_a, result_a);
+  env.insert(key_b, result_b);
+  env.wait_commands();
+
+  // range checkers on bytes the vectors vary around the bounds
+  for (int n = 0; n < 16; ++n) {
+    kc::RangeCfg r;
+    r.enable = true;
+    r.pv_byte = static_cast<uint8_t>(44 + (n & 7));
+    r.low = 0x4000;
+    r.high = 0xbfff;
+    env.write_range(n, r);
+  }
+
+  uint64_t seen_a = 0, seen_b = 0;
+  env.sb.on_result = [&](const InFlight& f, const kc::Record& r) {
+    if (f.lookup.profile != kRewritten || !r.em_hit) return;
+    if (r.em_result == result_a) ++seen_a;
+    if (r.em_result == result_b) ++seen_b;
+  };
+  auto source = traffic_source(env, traffic);
+  env.lookups(
+      [&, source](Rng& rng, Lookup& out) {
+        if (!rng.chance(0.8)) return source(rng, out);
+        out.profile = kRewritten;
+        out.pv = dual_pv(a, key_a, b, key_b, rng);
+        for (int i = 44; i < 53; ++i)
+          out.pv.bytes[i] = static_cast<uint8_t>(rng.chance(0.5) ? 0x40 : 0xbf) ^
+                            static_cast<uint8_t>(rng.chance(0.5) ? 0 : rng.u8() & 1);
+        return true;
+      },
+      1.0);
+  env.run(100);
+
+  // profile rewrites
+  for (int round = 0; round < 10; ++round) {
+    env.write_profile(kRewritten, (round & 1) ? a : b);
+    env.run(env.rng.range(0, 60));
+  }
+
+  // range-checker rewrites
+  for (int round = 0; round < 24; ++round) {
+    kc::RangeCfg r = env.sb.range(round & 15);
+    switch (env.rng.range(0, 3)) {
+      case 0:
+        r.enable = !r.enable;
+        break;
+      case 1:
+        r.low = static_cast<uint16_t>(env.rng.chance(0.5) ? 0x4100 : 0x3f00);
+        break;
+      case 2:
+        r.high = static_cast<uint16_t>(env.rng.chance(0.5) ? 0xbe00 : 0xc0ff);
+        break;
+      default:
+        r.pv_byte = static_cast<uint8_t>(44 + env.rng.range(0, 8));
+        break;
+    }
+    env.write_range(round & 15, r);
+    env.run(env.rng.range(0, 30));
+  }
+
+  // operations 0 and 3 and a range index above 15 write nothing
+  const kc::Profile current = env.sb.profile(kRewritten);
+  const kc::Profile other = current.em_wide ? a : b;
+  const auto words = other.window_words();
+  for (int w = 0; w < 30; ++w) env.write(reg::win_data(w), words[w]);
+  env.write(reg::kWinCtrl, reg::win_ctrl(0, kRewritten));
+  env.run(30);
+  env.write(reg::kWinCtrl, reg::win_ctrl(3, kRewritten));
+  env.run(30);
+  kc::RangeCfg off = env.sb.range(4);
+  off.enable = !off.enable;
+  off.low = 0;
+  off.high = 0xffff;
+  env.write(reg::win_data(0), static_cast<uint32_t>(off.low) | (static_cast<uint32_t>(off.high) << 16));
+  env.write(reg::win_data(1), (off.enable ? 1u << 31 : 0u) | off.pv_byte);
+  env.write(reg::kWinCtrl, reg::win_ctrl(reg::kWinOpRange, 20));
+  env.write(reg::kWinCtrl, reg::win_ctrl(reg::kWinOpRange, 36));
+  env.run(60);
+  expect(env.read(reg::kWinCtrl) == 0, "WIN_CTRL does not read as zero");
+
+  // range registers read back the checkers in force
+  for (int n = 0; n < 16; ++n) {
+    const kc::RangeCfg& r = env.sb.range(n);
+    env.expect_reg(reg::range_bounds(n), static_cast<uint32_t>(r.low) | (static_cast<uint32_t>(r.high) << 16));
+    env.expect_reg(reg::range_sel(n), (r.enable ? 1u << 31 : 0u) | r.pv_byte, 0x8000003fu);
+  }
+  env.sb.on_result = nullptr;
+  expect(seen_a > 100 && seen_b > 100, format("the rewritten profile hit its old key %llu times and its new key "
+                                              "%llu times",
+                                              (unsigned long long)seen_a, (unsigned long long)seen_b));
+}
+
+// runs the sequence one command at a time and returns last beat to receipt latencies
+std::vector<uint64_t> run_row_sequence(Env& env, const std::vector<kc::EmKey>& family) {
+  std::vector<uint64_t> latency;
+  auto one = [&](const CommandPtr& command) {
+    env.wait_commands();
+    const auto& r = env.receipt_of(command);
+    expect(r.got.code == rc::kOk, "a command of the same-row sequence did not succeed");
+    latency.push_back(r.visible - command->last_beat);
+  };
+  for (int i = 0; i < 14; ++i) one(env.insert(family[i], 0x100 + i));
+  for (int i = 1; i < 4; ++i) one(env.insert(family[i], 0x200 + i, true));
+  for (int i = 4; i < 7; ++i) one(env.remove(family[i]));
+  for (int i = 14; i < 17; ++i) one(env.insert(family[i], 0x300 + i));
+  return latency;
+}
+
+void hot_flow_same_row(Env& env) {
+  const kc::EmKey base = random_key(env.rng, false);
+  const auto family = same_crc_keys(base, 17, env.rng);
+
+  // baseline with no lookups
+  env.start();
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.cmd.set_timing(0.0, 1, 0.0, 1);
+  env.sink.set_ready(1.0);
+  const auto idle = run_row_sequence(env, family);
+
+  // the same sequence while one flow reads the rows being written every cycle
+  env.start();
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.cmd.set_timing(0.0, 1, 0.0, 1);
+  env.sink.set_ready(1.0);
+  const kc::Profile narrow = env.sb.profile(kNarrow);
+  env.lookups(
+      [&](Rng& rng, Lookup& out) {
+        out = lookup_for(kNarrow, narrow, family[0], rng);
+        return true;
+      },
+      1.0);
+  env.run(50);
+  const auto before = env.snapshot();
+  const auto hot = run_row_sequence(env, family);
+  const auto after = env.snapshot();
+  for (size_t i = 0; i < hot.size(); ++i)
+    expect(hot[i] <= idle[i] + kLatency + 8,
+           format("command %zu took %llu cycles under the same-row flow against %llu idle", i,
+                  (unsigned long long)hot[i], (unsigned long long)idle[i]));
+  expect(after.values[cnt::kMntStalls] == before.values[cnt::kMntStalls],
+         format("MNT_STALLS rose by %llu under a flow reading the same rows",
+                (unsigned long long)(after.values[cnt::kMntStalls] - before.values[cnt::kMntStalls])));
+  expect(env.sb.stats().em_hits > 500, "the hot flow did not hit");
+  env.quiesce();
+  expect_hit_drops_flagged(env);
+}
+
+void settle_same_row(Env& env) {
+  env.start();
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.write_profile(kWide, em_profile(true, 20));
+  const auto narrow = same_crc_keys(random_key(env.rng, false), 14, env.rng);
+  const auto wide = same_crc_keys(random_key(env.rng, true), 10, env.rng);
+  const kc::Profile pn = env.sb.profile(kNarrow), pw = env.sb.profile(kWide);
+
+  std::map<std::array<uint8_t, 18>, std::vector<std::pair<uint16_t, bool>>> results;
+  env.sb.on_result = [&](const InFlight& f, const kc::Record& r) {
+    const kc::Profile& p = f.lookup.profile == kNarrow ? pn : pw;
+    results[key_from_pv(p, f.lookup.pv).bytes].push_back({r.epoch, r.em_hit});
+  };
+  env.lookups(
+      [&](Rng& rng, Lookup& out) {
+        if (rng.chance(0.6))
+          out = lookup_for(kNarrow, pn, narrow[rng.range(0, narrow.size() - 1)], rng);
+        else
+          out = lookup_for(kWide, pw, wide[rng.range(0, wide.size() - 1)], rng);
+        return true;
+      },
+      1.0);
+
+  // three slots of every bucket, then empty the first bucket so both new keys land in it
+  for (int i = 0; i < 12; ++i) env.insert(narrow[i], i);
+  for (int i : {0, 4, 8}) env.remove(narrow[i]);
+  env.wait_commands();
+  env.cmd.set_timing(0.0, 1, 0.0, 1);
+  const auto first = env.insert(narrow[12], 0xaaaa12);
+  const auto second = env.insert(narrow[13], 0xaaaa13);
+  env.wait_commands();
+
+  // the same with wide keys, two pairs of one row
+  for (int i = 0; i < 8; ++i) env.insert(wide[i], 0x100 + i);
+  for (int i : {0, 4}) env.remove(wide[i]);
+  env.wait_commands();
+  const auto third = env.insert(wide[8], 0xbbbb08);
+  const auto fourth = env.insert(wide[9], 0xbbbb09);
+  env.wait_commands();
+  env.run(1500);
+  env.sb.on_result = nullptr;
+
+  for (const auto& pair : {std::make_pair(first, narrow[12]), std::make_pair(second, narrow[13]),
+                           std::make_pair(third, wide[8]), std::make_pair(fourth, wide[9])}) {
+    const auto& r = env.receipt_of(pair.first);
+    expect(r.got.code == rc::kOk, "a same-row insert did not succeed");
+    int hits = 0;
+    for (const auto& seen : results[pair.second.bytes]) {
+      if (seen.first >= r.got.epoch) {
+        expect(seen.second, format("key inserted at epoch %u missed at epoch %u", r.got.epoch, seen.first));
+        ++hits;
+      } else if (seen.first + 1 == r.got.epoch) {
+        expect(!seen.second, format("key inserted at epoch %u hit at epoch %u", r.got.epoch, seen.first));
+      }
+    }
+    expect(hits > 20, "too few lookups after a same-row insert");
+  }
+}
+
+// failures right after a commit carry the unchanged epoch
+void empty_after_commit(Env& env) {
+  env.start();
+  auto traffic = default_traffic(env);
+  std::vector<kc::EmKey> keys;
+  for (int i = 0; i < 16; ++i) keys.push_back(random_key(env.rng, i & 1));
+  traffic->keys = keys;
+  env.lookups(traffic_source(env, traffic), 1.0);
+
+  for (int round = 0; round < 12; ++round) {
+    env.cmd.set_timing(0.0, 1, 0.0, 1);
+    env.sink.set_ready(round & 1 ? 1.0 : 0.4);
+    const kc::EmKey& key = keys[round];
+    const auto commit = env.insert(key, env.rng.u32());
+    const auto absent = env.remove(random_key(env.rng, round & 1));
+    const auto bad = env.send({header(0x7e, 0, env.next_cookie(), 0)});
+    const auto modify = env.insert(key, env.rng.u32());
+    const auto absent_after_modify = env.remove(random_key(env.rng, !(round & 1)));
+    env.wait_commands();
+    const auto& c = env.receipt_of(commit);
+    expect(c.want.code == rc::kOk, "the committing insert did not succeed in the model");
+    for (const auto& command : {absent, bad}) {
+      const auto& r = env.receipt_of(command);
+      expect(r.want.epoch == c.want.epoch && r.got.epoch == c.got.epoch,
+             "a failing command right after a commit changed the epoch");
+      expect(r.want.code == (command == bad ? rc::kBadCommand : rc::kNotFound),
+             format("model answers code %u for a failing command", r.want.code));
+    }
+    const auto& m = env.receipt_of(modify);
+    const auto& after = env.receipt_of(absent_after_modify);
+    expect(m.want.code == rc::kOk && after.got.epoch == m.got.epoch, "delete after a modify changed the epoch");
+    if (round % 3 == 2) env.run(env.rng.range(0, 50));
+  }
+  env.wait_commands();
+  env.run(200);
+}
+
+void reset_mid_traffic(Env& env) {
+  env.start();
+  auto traffic = default_traffic(env);
+  std::vector<kc::EmKey> old_keys;
+  for (int i = 0; i < 16; ++i) old_keys.push_back(random_key(env.rng, i & 1));
+  traffic->keys = old_keys;
+  env.lookups(traffic_source(env, traffic), 1.0);
+  for (const auto& key : old_keys) env.insert(key, env.rng.u32());
+  env.wait_commands();
+
+  for (int round = 0; round < 2; ++round) {
+    // commands, a register read and a write in flight when rst_n falls
+    env.cmd.set_timing(0.2, 4, 0.5, 3);
+    for (int i = 0; i < 12; ++i) env.insert(random_key(env.rng, i & 1), i);
+    env.wait_until([&] { return env.cmd.mid_command() && env.sb.receipts_outstanding() > 0; }, 20000,
+                   "a command half sent");
+    env.axi.read(reg::kEmCount);
+    env.axi.write(reg::kIrqMask, 0x1f);
+    env.run(env.rng.range(0, 2));
+    const uint64_t init_before = env.sb.stats().init_miss;
+    env.assert_reset();
+    env.run(env.rng.range(1, 5));
+
+    // offered in the first cycle after rst_n rises
+    env.axi.set_timing(1.0, 0, 0);
+    env.cmd.set_timing(0.0, 1, 0.0, 1);
+    const kc::EmKey fresh = random_key(env.rng, false);
+    const auto id = env.axi.read(reg::kId);
+    const auto first = env.insert(fresh, 0x5a5a5a);
+    traffic->keys = old_keys;
+    traffic->keys.push_back(fresh);
+    env.release_reset();
+    env.step();
+    const uint64_t rise = env.clock().rise_cycle();
+    expect(rise + 1 == env.cycle(), "rst_n did not rise in the cycle after the release");
+
+    // during the sweep only ID, VERSION and STATUS are answered
+    env.wait_op(id, 64, "the ID read offered as rst_n rose");
+    expect(id->ar >= rise + 2, "the ID read was taken before the reset synchronizer released");
+    expect(id->data == reg::kIdValue && id->resp == reg::kOkay, format("ID read 0x%08x", id->data));
+    const auto version = env.wait_op(env.axi.read(reg::kVersion), 64, "a VERSION read during the sweep");
+    expect(version->data == reg::kVersionValue, format("VERSION read 0x%08x", version->data));
+    const auto status = env.wait_op(env.axi.read(reg::kStatus), 64, "a STATUS read during the sweep");
+    expect(!(status->data & reg::kStatusInitDone), "STATUS.init_done set during the sweep");
+    env.axi.set_timing(0.7, 3, 2);
+    const auto epoch = env.axi.read(reg::kEpoch);
+    const auto mask = env.axi.write(reg::kIrqMask, reg::kIrqInitDone);
+    env.wait_until([&] { return epoch->done && mask->done; }, 5000, "register accesses held by the sweep");
+    const uint64_t end = env.clock().sweep_end();
+    expect(epoch->ar + 2 >= end && mask->accepted() + 2 >= end,
+           format("EPOCH read or IRQ_MASK write taken in cycle %llu/%llu, the sweep ends in cycle %llu",
+                  (unsigned long long)epoch->ar, (unsigned long long)mask->accepted(), (unsigned long long)end));
+    expect(epoch->data == 0, "EPOCH not zero after reset");
+    env.wait_commands();
+    expect(first->first_beat + 2 >= end, "the command offered as rst_n rose was taken during the sweep");
+    expect(env.receipt_of(first).got.code == rc::kOk, "the first command after reset did not succeed");
+
+    // register state after reset
+    env.run(4);
+    expect(env.top().irq == 1, "irq low with the init-done bit set and unmasked");
+    env.write(reg::kIrqStatus, reg::kIrqInitDone);
+    env.run(4);
+    expect(env.top().irq == 0, "irq high after IRQ_STATUS was cleared");
+    env.expect_reg(reg::kIrqMask, reg::kIrqInitDone, reg::kIrqAll);
+    env.expect_reg(reg::kEpoch, 1, 0xffff);
+    env.expect_reg(reg::kEmCount, 1, 0x1ffff);
+    env.expect_reg(reg::kEmSeedA, reg::kSeedAReset);
+    env.expect_reg(reg::kEmSeedB, reg::kSeedBReset);
+    env.expect_reg(reg::kCuckooBound, reg::kCuckooBoundReset, 0x7f);
+    env.expect_reg(reg::kErrLogInfo, 0, reg::kLogValid);
+    env.expect_reg(reg::kErrInjCtrl, 0, 1);
+    for (int n = 0; n < 16; ++n) env.expect_reg(reg::range_sel(n), 0, 0x80000000u);
+    env.expect_reg(reg::kStatus, reg::kStatusInitDone, reg::kStatusInitDone);
+    const auto counters = env.snapshot();
+    expect(counters.values[cnt::kCommands] == 1 && counters.values[cnt::kCommits] == 1,
+           "counters not cleared by reset");
+
+    // profiles were cleared; write them again and use the block from empty tables
+    expect(env.sb.stats().init_miss > init_before + 2000, "too few vectors saw the sweep");
+    auto again = default_traffic(env);
+    traffic->narrow_profiles = again->narrow_profiles;
+    traffic->wide_profiles = again->wide_profiles;
+    env.default_timing();
+    for (int i = 0; i < 8; ++i) env.insert(old_keys[i], env.rng.u32());
+    env.wait_commands();
+    env.run(300);
+  }
+}
+
+void init_sweep_line_rate(Env& env) {
+  env.start();
+  auto traffic = std::make_shared<Traffic>();
+  traffic->keys.clear();
+  traffic->other_profiles = {0, 7, 63};
+  env.lookups(traffic_source(env, traffic), 1.0);
+  env.run(50);
+  env.assert_reset();
+  env.run(env.rng.range(1, 4));
+  const kc::EmKey key = random_key(env.rng, false);
+  const auto queued = env.insert(key, 0x123456);
+  env.release_reset();
+  env.wait_init();
+  const uint64_t end = env.clock().sweep_end();
+  env.wait_commands();
+  expect(queued->first_beat + 2 >= end, "a command was taken during the sweep");
+  expect(env.sb.stats().init_miss + 8 >= kInitSweepCycles,
+         format("only %llu results carried init_miss", (unsigned long long)env.sb.stats().init_miss));
+  auto pool = default_traffic(env);
+  traffic->narrow_profiles = pool->narrow_profiles;
+  traffic->wide_profiles = pool->wide_profiles;
+  traffic->other_profiles = pool->other_profiles;
+  traffic->keys = {key};
+  for (int i = 0; i < 8; ++i) {
+    traffic->keys.push_back(random_key(env.rng, i & 1));
+    env.insert(traffic->keys.back(), i);
+  }
+  env.wait_commands();
+  env.run(300);
+  expect(env.sb.stats().em_hits > 100, "lookups after the sweep did not hit");
+}
+
+struct EccView {
+  uint32_t info = 0;
+  uint32_t row = 0;
+};
+
+EccView error_log(Env& env) { return {env.read(reg::kErrLogInfo), env.read(reg::kErrLogRow) & 0x1fff}; }
+
+void expect_log(Env& env, bool uncorrectable, const kc::Bucket& bucket, int slot, const std::string& step) {
+  const EccView log = error_log(env);
+  expect((log.info & reg::kLogValid) && !!(log.info & reg::kLogUncorrectable) == uncorrectable &&
+             reg::log_table(log.info) == 0 && static_cast<int>(reg::log_bank(log.info)) == bucket.bank &&
+             static_cast<int>(reg::log_slot(log.info)) == slot && static_cast<int>(log.row) == bucket.row,
+         format("%s: error log 0x%08x row %u, expected %s bank %d row %d slot %d", step.c_str(), log.info, log.row,
+                uncorrectable ? "uncorrectable" : "correctable", bucket.bank, bucket.row, slot));
+}
+
+// arms the injector in the block and in the model, with no command running
+void arm(Env& env, int slot, bool double_bit, int bit_a, int bit_b) {
+  env.wait_commands();
+  env.write(reg::kErrInjBits, reg::inj_bits(bit_a, bit_b));
+  env.write(reg::kErrInjCtrl, reg::inj_ctrl(true, 0, slot, double_bit));
+  env.expect_reg(reg::kErrInjCtrl, reg::inj_ctrl(true, 0, slot, double_bit), reg::kInjCtrlFields);
+  env.model.arm_injection(0, slot, double_bit, bit_a, bit_b);
+}
+
+void hot_lookups(Env& env, const std::vector<kc::EmKey>& keys) {
+  const kc::Profile p = env.sb.profile(kNarrow);
+  env.lookups(
+      [&env, keys, p](Rng& rng, Lookup& out) {
+        out = lookup_for(kNarrow, p, keys[rng.range(0, keys.size() - 1)], rng);
+        return true;
+      },
+      1.0);
+}
+
+// quiescent lookups of the keys; the ecc counters must move by what the model counts
+void ecc_quiet_check(Env& env, const std::vector<kc::EmKey>& keys, const std::string& step) {
+  env.quiesce();
+  const auto before = env.snapshot();
+  const Tally t0 = env.sb.tally();
+  hot_lookups(env, keys);
+  env.run(300);
+  env.quiesce();
+  const auto after = env.snapshot();
+  const Tally t1 = env.sb.tally();
+  const uint64_t corrected = after.values[cnt::kEccCorrected] - before.values[cnt::kEccCorrected];
+  const uint64_t uncorrectable = after.values[cnt::kEccUncorrectable] - before.values[cnt::kEccUncorrectable];
+  expect(
+      corrected == t1.ecc_corrected - t0.ecc_corrected && uncorrectable == t1.ecc_uncorrectable - t0.ecc_uncorrectable,
+      format("%s: ECC counters moved by %llu/%llu over quiet lookups, the model counts %llu/%llu", step.c_str(),
+             (unsigned long long)corrected, (unsigned long long)uncorrectable,
+             (unsigned long long)(t1.ecc_corrected - t0.ecc_corrected),
+             (unsigned long long)(t1.ecc_uncorrectable - t0.ecc_uncorrectable)));
+}
+
+void ecc_inject(Env& env) {
+  env.start();
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.sb.track_ecc(true);
+  env.sink.set_ready(1.0);
+  write_seeds(env, env.rng.u32(), env.rng.u32(), true);
+  const uint32_t seed_a = env.read(reg::kEmSeedA), seed_b = env.read(reg::kEmSeedB);
+  const auto family = same_crc_keys(random_key(env.rng, false), 8, env.rng);
+  const auto buckets = kc::em_candidates(family[0], seed_a, seed_b);
+  const kc::EmKey unrelated = random_key(env.rng, false);
+
+  // one entry in slot 0 of each of the four buckets
+  for (int i = 0; i < 4; ++i) env.insert(family[i], 0x1000 + i);
+  env.wait_commands();
+
+  // single-bit flip of slot 0 in the first bucket while a new entry goes into slot 1
+  arm(env, 0, false, 7, 0);
+  auto s0 = env.snapshot();
+  hot_lookups(env, {family[0], family[4]});
+  env.insert(family[4], 0x1004);
+  env.wait_commands();
+  env.quiesce();
+  env.expect_reg(reg::kErrInjCtrl, 0, 1);
+  expect(!env.model.injection_armed(), "the model did not use the injection");
+  auto s1 = env.snapshot();
+  const uint32_t irq1 = env.read(reg::kIrqStatus);
+  expect((irq1 & reg::kIrqCorrected) && !(irq1 & reg::kIrqUncorrectable),
+         format("IRQ_STATUS 0x%02x after a single-bit error", irq1));
+  expect_log(env, false, buckets[0], 0, "single-bit");
+  expect(s1.values[cnt::kEccCorrected] > s0.values[cnt::kEccCorrected] &&
+             s1.values[cnt::kEccUncorrectable] == s0.values[cnt::kEccUncorrectable],
+         "ECC counters after a single-bit error");
+  ecc_quiet_check(env, {family[0], family[4], family[1]}, "after the single-bit error");
+  expect(env.sb.stats().em_errors == 0, "em_err set by a correctable error");
+
+  // double-bit flip of slot 0 in the second bucket, replacing the logged correctable event
+  arm(env, 0, true, 3, 50);
+  hot_lookups(env, {family[1], family[0]});
+  env.insert(family[5], 0x1005);
+  env.wait_commands();
+  env.quiesce();
+  env.expect_reg(reg::kErrInjCtrl, 0, 1);
+  const uint32_t irq2 = env.read(reg::kIrqStatus);
+  expect(irq2 & reg::kIrqUncorrectable, format("IRQ_STATUS 0x%02x after a double-bit error", irq2));
+  expect_log(env, true, buckets[1], 0, "double-bit");
+  ecc_quiet_check(env, {family[0], family[1], family[5]}, "after the double-bit error");
+  expect(env.sb.stats().em_errors > 0, "no lookup reported em_err over an uncorrectable slot");
+
+  // log clear and the interrupt bits
+  env.write(reg::kErrLogClear, 1);
+  env.expect_reg(reg::kErrLogInfo, 0, reg::kLogValid);
+  env.write(reg::kIrqStatus, reg::kIrqCorrected | reg::kIrqUncorrectable | reg::kIrqHitDrop);
+  env.expect_reg(reg::kIrqStatus, 0, reg::kIrqCorrected | reg::kIrqUncorrectable);
+  env.write(reg::kIrqMask, reg::kIrqUncorrectable);
+  env.run(3);
+  expect(env.top().irq == 0, "irq high with nothing pending");
+  hot_lookups(env, {family[2]});
+  env.run(50);
+  env.drain_lookups();
+  env.run(3);
+  expect(env.top().irq == 1, "irq low after an unmasked uncorrectable error");
+  expect_log(env, true, buckets[1], 0, "after clear");
+
+  // changes needing the broken bucket fail; the engine's reads raise the irq and the log but no counter
+  env.write(reg::kErrLogClear, 1);
+  env.write(reg::kIrqStatus, reg::kIrqAll);
+  const auto before_refused = env.snapshot();
+  std::vector<CommandPtr> refused = {env.insert(family[6], 1), env.remove(family[1]), env.remove(family[0]),
+                                     env.insert(family[2], 2)};
+  const auto fine = env.insert(unrelated, 3);
+  env.wait_commands();
+  for (const auto& command : refused) {
+    const auto& r = env.receipt_of(command);
+    expect(r.want.code == rc::kUncorrectable,
+           format("the model answers code %u for a change needing an uncorrectable bucket", r.want.code));
+  }
+  expect(env.receipt_of(fine).got.code == rc::kOk, "an unrelated insert failed");
+  env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
+  const auto after_refused = env.snapshot();
+  const uint64_t engine_reads =
+      after_refused.values[cnt::kEccUncorrectable] - before_refused.values[cnt::kEccUncorrectable];
+  const uint32_t engine_irq = env.read(reg::kIrqStatus);
+  const EccView engine_log = error_log(env);
+  expect(engine_irq & reg::kIrqUncorrectable, "IRQ_STATUS bit 1 not set by the update engine's reads");
+  expect_log(env, true, buckets[1], 0, "update engine read");
+  expect(engine_reads == 0,
+         format("%zu commands read the broken slot: ECC_UNCORRECTABLE rose by %llu, IRQ_STATUS 0x%02x, error log "
+                "0x%08x row %u",
+                refused.size(), (unsigned long long)engine_reads, engine_irq, engine_log.info, engine_log.row));
+
+  // equal positions cancel and a position past the codeword flips nothing
+  env.write(reg::kIrqMask, 0);
+  env.write(reg::kErrLogClear, 1);
+  env.write(reg::kIrqStatus, reg::kIrqAll);
+  const auto quiet = same_crc_keys(random_key(env.rng, false), 3, env.rng);
+  arm(env, 0, true, 9, 9);
+  hot_lookups(env, {quiet[0]});
+  env.insert(quiet[0], 0x2000);
+  arm(env, 1, false, 120, 0);
+  env.insert(quiet[1], 0x2001);
+  env.wait_commands();
+  env.quiesce();
+  env.expect_reg(reg::kIrqStatus, 0, reg::kIrqCorrected | reg::kIrqUncorrectable);
+  env.expect_reg(reg::kErrLogInfo, 0, reg::kLogValid);
+
+  // double-bit flip of the new entry's own slot
+  const auto own = same_crc_keys(random_key(env.rng, false), 2, env.rng);
+  const auto own_buckets = kc::em_candidates(own[0], seed_a, seed_b);
+  const uint64_t errors_before = env.sb.stats().em_errors;
+  arm(env, 0, true, 20, 90);
+  hot_lookups(env, {own[0], own[1]});
+  env.insert(own[0], 0x3000);
+  env.wait_commands();
+  env.run(100);
+  env.quiesce();
+  const uint32_t irq3 = env.read(reg::kIrqStatus);
+  expect(env.sb.stats().em_errors > errors_before, "no em_err while the new entry's own slot was broken");
+  expect(irq3 & reg::kIrqUncorrectable, "em_err results without the IRQ_STATUS bit");
+  expect_log(env, true, own_buckets[0], 0, "own slot");
+
+  // a later uncorrectable event elsewhere does not replace the first
+  hot_lookups(env, {family[0], family[3]});
+  env.run(100);
+  env.drain_lookups();
+  expect_log(env, true, own_buckets[0], 0, "after a second uncorrectable event");
+  ecc_quiet_check(env, {own[0], own[1]}, "after an error in the new entry's slot");
+
+  // single-bit flip of the new entry's own slot
+  const auto single = same_crc_keys(random_key(env.rng, false), 2, env.rng);
+  arm(env, 0, false, 64, 0);
+  hot_lookups(env, {single[0], single[1]});
+  env.insert(single[0], 0x4000);
+  env.wait_commands();
+  env.run(100);
+  ecc_quiet_check(env, {single[0]}, "after a single-bit error in the new entry's slot");
+}
+
+void malformed(Env& env) {
+  env.start();
+  auto traffic = default_traffic(env);
+  std::vector<kc::EmKey> keys;
+  for (int i = 0; i < 12; ++i) keys.push_back(random_key(env.rng, i & 1));
+  traffic->keys = keys;
+  env.lookups(traffic_source(env, traffic), 1.0);
+  for (int i = 0; i < 6; ++i) env.insert(keys[i], 0x100 + i);
+  env.wait_commands();
+
+  struct Case {
+    std::string name;
+    std::vector<uint64_t> beats;
+  };
+  std::vector<Case> cases;
+  auto cookie = [&] { return env.next_cookie(); };
+  auto insert_beats = [&](const kc::EmKey& key) {
+    return kc::cmd_em_insert(key, env.rng.u32() & 0xffffff, false, cookie());
+  };
+  auto delete_beats = [&](const kc::EmKey& key) { return kc::cmd_em_delete(key, cookie()); };
+
+  // unknown and unbuilt opcodes
+  for (uint8_t opcode : {0x00, 0x04, 0x0f, 0x12, 0x13, 0x22, 0x50, 0x7f, 0x80, 0xff})
+    cases.push_back({format("opcode 0x%02x", opcode), {header(opcode, 0, cookie(), env.rng.u32())}});
+  cases.push_back({"opcode 0x12 with key beats", {header(0x12, 0, cookie(), 0), env.rng.u64(), 0x42}});
+  for (uint8_t opcode : {op::kBegin, op::kCommit, op::kAbort, op::kRehash, op::kSetSplit, op::kAudit, op::kAclGroup})
+    cases.push_back({format("unbuilt opcode 0x%02x", opcode), {header(opcode, 0, cookie(), 0)}});
+  cases.push_back({"LPM_INSERT", {header(op::kLpmInsert, 0, cookie(), (24u << 16) | 7), 5, 0x0a000000}});
+  cases.push_back({"LPM_DELETE", {header(op::kLpmDelete, 1, cookie(), 64u << 16), 3, env.rng.u64()}});
+  cases.push_back({"ACL_INSERT", {header(op::kAclInsert, 0, cookie(), 0), env.rng.u64(), env.rng.u64()}});
+  cases.push_back({"ACL_DELETE", {header(op::kAclDelete, 0, cookie(), 0), env.rng.u64()}});
+
+  // short commands
+  for (int wide = 0; wide < 2; ++wide) {
+    const kc::EmKey key = random_key(env.rng, wide);
+    auto full = insert_beats(key);
+    for (size_t n = 1; n < full.size(); ++n)
+      cases.push_back({format("insert %s cut to %zu beats", wide ? "wide" : "narrow", n),
+                       std::vector<uint64_t>(full.begin(), full.begin() + n)});
+    auto del = delete_beats(key);
+    cases.push_back({"delete cut short", std::vector<uint64_t>(del.begin(), del.end() - 1)});
+  }
+
+  // long commands answered once
+  for (int wide = 0; wide < 2; ++wide) {
+    for (int extra : {1, 2, 5}) {
+      auto beats = env.rng.chance(0.5) ? insert_beats(keys[wide]) : delete_beats(keys[wide + 2]);
+      for (int e = 0; e < extra; ++e) beats.push_back(env.rng.u64());
+      cases.push_back({format("%s command with %d extra beats", wide ? "wide" : "narrow", extra), beats});
+    }
+  }
+  // width flag disagreeing with the beat count
+  {
+    auto beats = insert_beats(random_key(env.rng, false));
+    beats[kHeader] |= 1ull << 48;
+    cases.push_back({"narrow key flagged wide", beats});
+    auto wide_beats = insert_beats(random_key(env.rng, true));
+    wide_beats[kHeader] &= ~(1ull << 48);
+    cases.push_back({"wide key flagged narrow", wide_beats});
+  }
+
+  // padding bits set
+  for (int bit : {8, 9, 31, 55, 63}) {
+    const kc::EmKey key = random_key(env.rng, false);
+    auto beats = env.rng.chance(0.5) ? insert_beats(key) : delete_beats(keys[0]);
+    beats[2] |= 1ull << bit;
+    cases.push_back({format("narrow padding bit %d", bit), beats});
+  }
+  for (int bit : {16, 17, 40, 63}) {
+    const kc::EmKey key = random_key(env.rng, true);
+    auto beats = env.rng.chance(0.5) ? insert_beats(key) : delete_beats(keys[1]);
+    beats[3] |= 1ull << bit;
+    cases.push_back({format("wide padding bit %d", bit), beats});
+  }
+
+  // random order, with a good command after every long one
+  std::vector<size_t> order(cases.size());
+  for (size_t i = 0; i < order.size(); ++i) order[i] = i;
+  for (size_t i = order.size(); i > 1; --i) std::swap(order[i - 1], order[env.rng.range(0, i - 1)]);
+  env.write(reg::kIrqStatus, reg::kIrqAll);
+  std::vector<std::pair<size_t, CommandPtr>> sent;
+  std::vector<CommandPtr> good;
+  for (size_t i : order) {
+    sent.push_back({i, env.send(cases[i].beats)});
+    if (env.rng.chance(0.4) || cases[i].name.find("extra") != std::string::npos) {
+      const kc::EmKey& key = keys[env.rng.range(0, keys.size() - 1)];
+      good.push_back(env.rng.chance(0.5) ? env.insert(key, env.rng.u32()) : env.remove(key));
+    }
+    throttle(env, 8);
+  }
+  env.wait_commands();
+  for (const auto& s : sent) {
+    const auto& r = env.receipt_of(s.second);
+    expect(r.want.code == rc::kBadCommand,
+           format("the model answers code %u to \"%s\"", r.want.code, cases[s.first].name.c_str()));
+    expect(r.got.cookie == cookie_of(cases[s.first].beats), "BAD_COMMAND cookie");
+  }
+  for (const auto& command : good)
+    expect(env.receipt_of(command).got.code != rc::kBadCommand, "a good command after a malformed one was refused");
+  env.expect_reg(reg::kIrqStatus, reg::kIrqBadCommand, reg::kIrqBadCommand);
+  env.write(reg::kIrqStatus, reg::kIrqBadCommand);
+  env.expect_reg(reg::kIrqStatus, 0, reg::kIrqBadCommand);
+  env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
+
+  // register accesses off the map or to read-only registers
+  for (uint16_t addr : {0x001c, 0x002c, 0x003c, 0x0048, 0x004c, 0x0054, 0x0180, 0x0204, 0x03b0, 0x0ffc, 0xfffc}) {
+    env.read(addr, reg::kSlvErr);
+    env.write(addr, env.rng.u32(), reg::kSlvErr);
+  }
+  // read-write registers keep their own bits
+  env.write(reg::kCuckooBound, 100);
+  env.expect_reg(reg::kCuckooBound, 64, 0x7f);
+  env.write(reg::kCuckooBound, 5);
+  env.expect_reg(reg::kCuckooBound, 5, 0x7f);
+  env.write(reg::kCuckooBound, 0x7f);
+  env.expect_reg(reg::kCuckooBound, 64, 0x7f);
+  env.write(reg::kIrqMask, 0xffffffff);
+  env.expect_reg(reg::kIrqMask, reg::kIrqAll, reg::kIrqAll);
+  env.write(reg::kIrqMask, 0);
+  env.expect_reg(reg::kIrqMask, 0, reg::kIrqAll);
+  for (int w : {0, 7, 29, 30, 31}) {
+    const uint32_t value = env.rng.u32();
+    env.write(reg::win_data(w), value);
+    env.expect_reg(reg::win_data(w), value);
+  }
+  const uint32_t bits = reg::inj_bits(env.rng.range(0, 1023), env.rng.range(0, 1023));
+  env.write(reg::kErrInjBits, bits);
+  env.expect_reg(reg::kErrInjBits, bits, KC_ERR_INJ_BIT_A_MASK | KC_ERR_INJ_BIT_B_MASK);
+  env.write(reg::kErrInjCtrl, reg::inj_ctrl(false, 0, 5, true));
+  env.expect_reg(reg::kErrInjCtrl, reg::inj_ctrl(false, 0, 5, true), reg::kInjCtrlFields);
+  env.write(reg::kErrInjCtrl, 0);
+  for (uint16_t addr : {reg::kId, reg::kVersion, reg::kEpoch, reg::kEmCount, reg::range_bounds(3)}) {
+    const uint32_t before = env.read(addr);
+    env.write(addr, ~before);
+    env.expect_reg(addr, before);
+  }
+  env.run(100);
+}
+
+void rcpt_backpressure(Env& env) {
+  env.start();
+  auto traffic = default_traffic(env);
+  std::vector<kc::EmKey> keys;
+  for (int i = 0; i < 40; ++i) keys.push_back(random_key(env.rng, i & 1));
+  traffic->keys = keys;
+  env.lookups(traffic_source(env, traffic), 0.7);
+  env.cmd.set_timing(0.0, 1, 0.0, 1);
+
+  for (int round = 0; round < 2; ++round) {
+    env.sink.hold(true);
+    const size_t received = env.sb.receipts().size();
+    const uint64_t sent_before = env.sb.tally().commands_sent;
+    const uint64_t beats_before = env.cmd.beats_accepted();
+    std::vector<CommandPtr> batch;
+    for (int i = 0; i < 110; ++i) {
+      const kc::EmKey& key = keys[env.rng.range(0, keys.size() - 1)];
+      if (env.rng.chance(0.7))
+        batch.push_back(env.insert(key, env.rng.u32()));
+      else
+        batch.push_back(env.remove(key));
+    }
+    uint64_t last_beats = env.cmd.beats_accepted(), still = 0;
+    env.wait_until(
+        [&] {
+          if (env.cmd.beats_accepted() != last_beats) {
+            last_beats = env.cmd.beats_accepted();
+            still = 0;
+          }
+          return ++still > 400;
+        },
+        30000, "the command stream to stall");
+    expect(env.cmd.busy(), "all commands were taken with the receipt stream held");
+    expect(env.sb.receipts().size() == received, "a receipt was taken while tready was low");
+    const uint64_t taken = env.sb.tally().commands_sent - sent_before;
+    expect(taken >= kRcptQueueBeats, format("the stream stalled after %llu commands", (unsigned long long)taken));
+
+    // tready falls only with 64 beats queued behind the commands that own the 64 receipts
+    uint64_t answered_beats = 0;
+    for (size_t i = 0; i < static_cast<size_t>(kRcptQueueBeats); ++i) answered_beats += batch[i]->beats.size();
+    const uint64_t queued = env.cmd.beats_accepted() - beats_before - answered_beats;
+    expect(queued + 4 >= kCmdQueueBeats,
+           format("the command stream stalled with only %llu beats queued", (unsigned long long)queued));
+    const uint32_t status = env.read(reg::kStatus);
+    expect((status & reg::kStatusRcptFull) && !(status & reg::kStatusCmdEmpty),
+           format("STATUS 0x%02x with the receipt queue full", status));
+    env.run(200);
+    expect(env.sb.receipts().size() == received, "a receipt was taken while tready was low");
+
+    // receipts count as the engine queues them, so the held ones are in a snapshot
+    const auto held = env.snapshot();
+    uint64_t counted = 0;
+    for (int code = 0; code < rc::kCodes; ++code) counted += held.values[cnt::kReceipts + code];
+    expect(counted == received + kRcptQueueBeats,
+           format("RECEIPTS counters sum to %llu with %zu receipts taken and %d queued", (unsigned long long)counted,
+                  received, kRcptQueueBeats));
+    env.sink.hold(false);
+    env.sink.set_ready(round ? 0.3 : 1.0);
+    env.wait_commands();
+    expect(env.sb.receipts().size() == received + 110, "receipts lost");
+    const uint32_t idle = env.read(reg::kStatus);
+    expect(!(idle & reg::kStatusRcptFull) && (idle & reg::kStatusCmdEmpty) && !(idle & reg::kStatusBusy),
+           format("STATUS 0x%02x when idle", idle));
+  }
+  env.run(100);
+}
+
+void expect_counter(const Env::Snapshot& s, int k, uint64_t low, uint64_t high, const char* name) {
+  expect(s.values[k] >= low && s.values[k] <= high,
+         format("counter %s is %llu, expected %llu..%llu", name, (unsigned long long)s.values[k],
+                (unsigned long long)low, (unsigned long long)high));
+}
+
+void check_counters(const Env::Snapshot& s, bool exact) {
+  const Tally& lo = s.low;
+  const Tally& hi = exact ? s.low : s.high;
+  expect_counter(s, cnt::kLookups, lo.results, hi.results, "LOOKUPS");
+  expect_counter(s, cnt::kEmHits, lo.em_hits, hi.em_hits, "EM_HITS");
+  expect_counter(s, cnt::kStashHits, lo.stash_hits, hi.stash_hits, "STASH_HITS");
+  expect_counter(s, cnt::kLpmHits, 0, 0, "LPM_HITS");
+  expect_counter(s, cnt::kAclHits, 0, 0, "ACL_HITS");
+  expect_counter(s, cnt::kEccCorrected, 0, 0, "ECC_CORRECTED");
+  expect_counter(s, cnt::kEccUncorrectable, 0, 0, "ECC_UNCORRECTABLE");
+  uint64_t receipts_low = 0;
+  for (int code = 0; code < rc::kCodes; ++code) {
+    receipts_low += lo.receipts[code];
+    expect_counter(s, cnt::kReceipts + code, lo.receipts[code], hi.receipts[code],
+                   format("RECEIPTS[%d]", code).c_str());
+  }
+  if (exact) {
+    expect_counter(s, cnt::kCommands, lo.commands_sent, lo.commands_sent, "COMMANDS");
+    expect_counter(s, cnt::kCommits, lo.receipts[rc::kOk], lo.receipts[rc::kOk], "COMMITS");
+  } else {
+    expect_counter(s, cnt::kCommands, receipts_low, s.high.commands_started, "COMMANDS");
+    expect_counter(s, cnt::kCommits, lo.receipts[rc::kOk], s.high.ok_sent, "COMMITS");
+  }
+  expect_counter(s, cnt::kAborts, 0, 0, "ABORTS");
+  expect_counter(s, cnt::kAged, 0, 0, "AGED");
+}
+
+void counters(Env& env) {
+  env.start();
+  const auto initial = env.snapshot();
+  for (int k = 0; k < cnt::kCount; ++k)
+    if (k != cnt::kMntStalls && k != cnt::kHitDrops)
+      expect(initial.values[k] == 0,
+             format("counter %d is %llu after reset", k, (unsigned long long)initial.values[k]));
+
+  auto traffic = default_traffic(env);
+  std::vector<kc::EmKey> keys;
+  for (int i = 0; i < 24; ++i) keys.push_back(random_key(env.rng, i & 1));
+  traffic->keys = keys;
+  env.lookups(traffic_source(env, traffic), 0.8);
+
+  // two of a full family overflow into the stash
+  const auto family = same_crc_keys(random_key(env.rng, false), 18, env.rng);
+  for (const auto& key : family) env.insert(key, env.rng.u32());
+  env.wait_commands();
+  traffic->keys.insert(traffic->keys.end(), family.begin(), family.end());
+
+  for (int round = 0; round < 3; ++round) {
+    for (int i = 0; i < 40; ++i) {
+      const kc::EmKey& key = keys[env.rng.range(0, keys.size() - 1)];
+      const int choice = env.rng.range(0, 9);
+      if (choice < 6)
+        env.insert(key, env.rng.u32());
+      else if (choice < 9)
+        env.remove(key);
+      else
+        env.send({header(0x77, 0, env.next_cookie(), 0)});
+      throttle(env, 6);
+    }
+    check_counters(env.snapshot(), false);
+    env.quiesce();
+    const auto s = env.snapshot();
+    check_counters(s, true);
+    expect(s.values[cnt::kCommits] == env.read(reg::kEpoch), "COMMITS differs from EPOCH");
+
+    // the snapshot stays put until the next CNT_SNAPSHOT write
+    env.lookups(traffic_source(env, traffic), 0.8);
+    env.run(200);
+    expect(env.read(reg::cnt_lo(cnt::kLookups)) == static_cast<uint32_t>(s.values[cnt::kLookups]),
+           "CNT_LO changed without a snapshot");
+  }
+  expect_hit_drops_flagged(env);
+  expect(env.sb.tally().stash_hits > 0, "no lookup hit the stash");
+  expect(env.sb.tally().receipts[rc::kBadCommand] > 0 && env.sb.tally().receipts[rc::kNotFound] > 0,
+         "the receipt codes were not exercised");
+}
+
+void stash_overflow(Env& env) {
+  env.start();
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.write_profile(kWide, em_profile(true, 20));
+  const auto narrow = same_crc_keys(random_key(env.rng, false), 16 + 40 + 1, env.rng);
+  const auto wide = same_crc_keys(random_key(env.rng, true), 8 + 20 + 1, env.rng);
+  auto traffic = std::make_shared<Traffic>();
+  traffic->keys = narrow;
+  traffic->keys.insert(traffic->keys.end(), wide.begin(), wide.end());
+  traffic->random_share = 0.02;
+  uint64_t stash_results = 0;
+  env.sb.on_result = [&](const InFlight&, const kc::Record& r) { stash_results += r.em_stash; };
+  env.lookups(traffic_source(env, traffic), 1.0);
+
+  auto expect_code = [&](const CommandPtr& command, uint8_t code, const std::string& what) {
+    env.wait_commands();
+    const auto& r = env.receipt_of(command);
+    expect(r.want.code == code,
+           format("%s: model answers %u, the placement rule gives %u", what.c_str(), r.want.code, code));
+  };
+
+  // buckets first, then the 60 overflow entries
+  std::vector<CommandPtr> bucketed;
+  for (int i = 0; i < 16; ++i) bucketed.push_back(env.insert(narrow[i], 0x10000 + i));
+  for (int i = 0; i < 8; ++i) bucketed.push_back(env.insert(wide[i], 0x20000 + i));
+  for (const auto& command : bucketed) expect_code(command, rc::kOk, "filling the buckets");
+  const uint64_t stash_before = stash_results;
+  env.run(100);
+  expect(stash_results == stash_before, "an entry in its bucket hit as a stash entry");
+
+  std::vector<CommandPtr> stashed;
+  for (int i = 0; i < 40; ++i) {
+    stashed.push_back(env.insert(narrow[16 + i], 0x30000 + i));
+    if (i < 20) stashed.push_back(env.insert(wide[8 + i], 0x40000 + i));
+  }
+  for (const auto& command : stashed) expect_code(command, rc::kOk, "filling the stash");
+  env.expect_reg(reg::kEmCount, 84, 0x1ffff);
+  env.run(300);
+  expect(stash_results > stash_before + 50, "no em_stash result from stashed entries");
+
+  // full
+  expect_code(env.insert(narrow[56], 1), rc::kTableFull, "narrow insert with the stash full");
+  expect_code(env.insert(wide[28], 2), rc::kTableFull, "wide insert with the stash full");
+  expect_code(env.insert(narrow[20], 3), rc::kTableFull, "modify of a stash entry with no room");
+  expect_code(env.insert(narrow[3], 4), rc::kTableFull, "modify of a bucket entry with no room");
+  expect_code(env.insert(wide[2], 5, true), rc::kTableFull, "modify of a wide bucket entry with no room");
+
+  // free one entry at a time
+  expect_code(env.remove(narrow[30]), rc::kOk, "delete of a stash entry");
+  expect_code(env.insert(narrow[56], 6), rc::kOk, "insert into the freed stash entry");
+  expect_code(env.insert(wide[28], 7), rc::kTableFull, "wide insert after the stash refilled");
+  expect_code(env.remove(narrow[5]), rc::kOk, "delete of a bucket entry");
+  expect_code(env.insert(narrow[20], 8), rc::kOk, "modify of a stash entry with a bucket slot free");
+  expect_code(env.remove(wide[10]), rc::kOk, "delete of a wide stash entry");
+  expect_code(env.insert(wide[28], 9), rc::kOk, "wide insert into the freed stash entry");
+  env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
+  env.run(300);
+  env.sb.on_result = nullptr;
+}
+
+}  // namespace
+
+void finish(Env& env) {
+  env.sb.on_result = nullptr;
+  env.on_cycle = nullptr;
+  env.sink.hold(false);
+  env.quiesce();
+  env.run(40);
+  env.expect_reg(reg::kEpoch, env.model.epoch(), 0xffff);
+  env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
+  env.expect_reg(reg::kStatus, reg::kStatusInitDone | reg::kStatusCmdEmpty,
+                 reg::kStatusInitDone | reg::kStatusBusy | reg::kStatusCmdEmpty | reg::kStatusRcptFull);
+}
+
+const std::vector<TestCase>& test_cases() {
+  static const std::vector<TestCase> cases = {
+      {"em_basic", em_basic, 200000},
+      {"em_random", em_random, 400000},
+      {"commit_in_flight", commit_in_flight, 200000},
+      {"profile_rewrite", profile_rewrite, 200000},
+      {"hot_flow_same_row", hot_flow_same_row, 200000},
+      {"settle_same_row", settle_same_row, 200000},
+      {"empty_after_commit", empty_after_commit, 200000},
+      {"reset_mid_traffic", reset_mid_traffic, 200000},
+      {"init_sweep_line_rate", init_sweep_line_rate, 100000},
+      {"ecc_inject", ecc_inject, 200000},
+      {"malformed", malformed, 200000},
+      {"rcpt_backpressure", rcpt_backpressure, 200000},
+      {"counters", counters, 200000},
+      {"stash_overflow", stash_overflow, 200000},
+  };
+  return cases;
+}
+
+}  // namespace tb
