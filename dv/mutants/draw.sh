@@ -5,7 +5,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 dir=dv/mutants
 table=$dir/mutants.tsv
-[ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
+[ -f "$table" ] || printf '# deliberate test bugs: each row is one fault applied to a copy of the tree by run.sh, never to the product\nid\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
 
 control_re='rst|state|valid|req|gnt|grant|ready|busy|done|enable|_en\b|we\b|last|stall|init|settle|commit|drain|count|ptr|phase|pend|arm'
 
@@ -29,10 +29,10 @@ operators() {
 OPS
 }
 
-next_id=$(awk -F'\t' 'NR > 1 {n++} END {print n + 1}' "$table")
+next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ {n++} END {print n + 1}' "$table")
 while IFS=$'\t' read -r unit share test files; do
   [[ "$unit" == unit || -z "$unit" ]] && continue
-  if awk -F'\t' -v u="$unit" 'NR > 1 && $2 == u {found = 1} END {exit !found}' "$table"; then continue; fi
+  if awk -F'\t' -v u="$unit" '$1 ~ /^M[0-9]+$/ && $2 == u {found = 1} END {exit !found}' "$table"; then continue; fi
   for class in control data; do
     if [ "$class" = control ]; then want=$(( (share + 1) / 2 )); else want=$(( share / 2 )); fi
     # candidate lines: code lines with at least one applicable operator
@@ -63,4 +63,4 @@ while IFS=$'\t' read -r unit share test files; do
     done <<<"$picked"
   done
 done <"$dir/units.tsv"
-echo "$(($(wc -l <"$table") - 1)) rows in $table"
+echo "$(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table" | wc -l) rows in $table"

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# applies each mutant of the table to a copy of the tree and runs its test there; every mutant must be killed
-# unless its row is waived in waivers.tsv
+# applies each deliberate test bug of the table to a copy of the tree and runs its tests there; every mutant must
+# be killed unless its row is waived in waivers.tsv
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 build=$(realpath -m "${1:-build/mutants}")
@@ -10,41 +10,66 @@ waivers=dv/mutants/waivers.tsv
 mkdir -p "$build"
 
 mutate_one() {
-  local build=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local build=$1 id=$2 table=dv/mutants/mutants.tsv
+  local file line old new test
+  IFS=$'\t' read -r _ _ _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local work=$build/$id
-  rm -rf "$work"; mkdir -p "$work"
+  rm -rf "$work"
+  mkdir -p "$work"
   cp -r rtl dv sw Makefile "$work"/
-  local got
-  got=$(sed -n "${line}p" "$work/$file" | sed 's/^[ \t]*//')
-  if [ "$got" != "$old" ]; then echo "$id GONE line no longer matches"; return; fi
-  OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW} if $i >= 0 }' "$work/$file"
+
+  # the recorded line, or the one line that still holds the old text after edits above it
+  local at
+  at=$(awk -v n="$line" -v old="$old" '{ t = $0; sub(/^[ \t]+/, "", t) }
+    t == old { hits[++k] = NR } END { for (i = 1; i <= k; i++) if (hits[i] == n) { print n; exit }
+      if (k == 1) print hits[1] }' "$work/$file")
+  if [ -z "$at" ]; then echo "$id GONE"; return; fi
+  OLD="$old" NEW="$new" LINE="$at" perl -i -pe 'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD});
+    substr($_, $i, length($ENV{OLD})) = $ENV{NEW} if $i >= 0 }' "$work/$file"
+
   local target cmd
   case "$test" in
-    unit_tmem) target=build/unit_tmem/Vtb_tmem; cmd="$target +verilator+rand+reset+2" ;;
-    unit_upd_em) target=build/unit_upd_em/Vtb_upd_em; cmd="$target +verilator+rand+reset+2" ;;
-    unit_upd_em_row1) target=build/unit_upd_em_row1/Vtb_upd_em; cmd="$target +verilator+rand+reset+2" ;;
-    *) target=build/tb/Vkc_alpm; cmd="$target +test=$test +seed=1 +verilator+rand+reset+2 +verilator+seed+1" ;;
+    unit_tmem) target=build/unit_tmem/Vtb_tmem ;;
+    unit_upd_em) target=build/unit_upd_em/Vtb_upd_em ;;
+    unit_upd_em_row1) target=build/unit_upd_em_row1/Vtb_upd_em ;;
+    *) target=build/tb/Vkc_alpm ;;
   esac
+  cmd="$target +verilator+rand+reset+2 +verilator+seed+1"
+  case "$test" in unit_*) ;; *) cmd="$cmd +test=$test +seed=1" ;; esac
+
   if ! (cd "$work" && OBJCACHE=ccache CCACHE_DIR="$build/ccache" CCACHE_BASEDIR="$work" \
-        make -s BUILD=build JOBS=2 "$target" >build.log 2>&1); then echo "$id NOBUILD"; return; fi
+    make -s BUILD=build JOBS=2 "$target" >build.log 2>&1); then
+    echo "$id NOBUILD"
+    return
+  fi
   if (cd "$work" && timeout 900 $cmd >run.log 2>&1); then echo "$id SURVIVED"; else echo "$id KILLED"; fi
-  rm -rf "$work/build/tb/"*.o "$work/build/tb/"*.cpp
+  rm -rf "$work/build"
 }
 export -f mutate_one
 
 [ -s "$table" ] || { echo "no mutant table"; exit 1; }
-awk -F'\t' 'NR > 1 {printf "%s\0%s\0%s\0%s\0%s\0%s\0", $1, $4, $5, $6, $7, $8}' "$table" |
-  xargs -0 -n 6 -P "$jobs" bash -c 'mutate_one "$0" "$1" "$2" "$3" "$4" "$5" "$6"' "$build" | sort >"$build/summary"
+awk -F'\t' '$1 ~ /^M[0-9]+$/ {print $1}' "$table" |
+  xargs -P "$jobs" -I{} bash -c 'mutate_one "$0" "$1"' "$build" {} | sort >"$build/summary"
 
-killed=0; bad=0
-while read -r id verdict rest; do
+killed=0
+bad=0
+while read -r id verdict; do
   case "$verdict" in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
-      if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then echo "$id survived, waived"; else echo "$id survived"; bad=$((bad + 1)); fi ;;
-    *) echo "$id $verdict $rest"; bad=$((bad + 1)) ;;
+      if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
+        echo "$id survived, waived"
+      else
+        echo "$id survived"
+        bad=$((bad + 1))
+      fi
+      ;;
+    *)
+      echo "$id $verdict"
+      bad=$((bad + 1))
+      ;;
   esac
 done <"$build/summary"
-rows=$(($(wc -l <"$table") - 1))
+rows=$(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table" | wc -l)
 echo "mutants: $rows run, $killed killed"
 [ "$bad" -eq 0 ] && [ "$(wc -l <"$build/summary")" -eq "$rows" ]
