@@ -27,6 +27,7 @@ lint:
 
 # top-level harness
 $(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR)
+	mkdir -p $(BUILD)/tb
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) -Mdir $(BUILD)/tb -o V$(TOP) \
 	  -f $(RTL_F) -f $(CHK_F) \
@@ -39,13 +40,16 @@ UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initia
               -Wno-fatal -Wno-lint -Wno-style --CFLAGS "-O1 -std=c++17"
 
 $(BUILD)/unit_tmem/Vtb_tmem: $(RTL_SRC) $(wildcard dv/unit/tmem/*)
+	mkdir -p $(BUILD)/unit_tmem
 	$(VERILATOR) $(UNIT_FLAGS) -f dv/unit/tmem/files.f -Mdir $(BUILD)/unit_tmem -o Vtb_tmem
 
 # one build with the full transaction log and one whose log holds a single row
 $(BUILD)/unit_upd_em/Vtb_upd_em: $(RTL_SRC) $(wildcard dv/unit/upd_em/*)
+	mkdir -p $(BUILD)/unit_upd_em
 	$(VERILATOR) $(UNIT_FLAGS) --unroll-count 4 -f dv/unit/upd_em/files.f -Mdir $(BUILD)/unit_upd_em -o Vtb_upd_em
 
 $(BUILD)/unit_upd_em_row1/Vtb_upd_em: $(RTL_SRC) $(wildcard dv/unit/upd_em/*)
+	mkdir -p $(BUILD)/unit_upd_em_row1
 	$(VERILATOR) $(UNIT_FLAGS) --unroll-count 4 -GLOG_DEPTH=1 -GRANDOM_OPS=1500 -f dv/unit/upd_em/files.f \
 	  -Mdir $(BUILD)/unit_upd_em_row1 -o Vtb_upd_em
 
