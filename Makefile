@@ -13,7 +13,7 @@ TB_SRC    := dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
-.PHONY: all lint test elab model mutants mutants-draw clean
+.PHONY: all lint test elab model mutants mutants-draw alpm-policy clean
 
 all: lint test elab
 
@@ -72,6 +72,12 @@ elab:
 # protocol models, outside ci
 model:
 	bash dv/protocol/run.sh $(BUILD)/protocol
+
+# alpm split policy on the project's route sets, outside ci
+alpm-policy:
+	mkdir -p $(BUILD)/alpm
+	g++ -O2 -std=c++17 -Wall -Wextra -Werror dv/alpm/alloc_model.cpp -o $(BUILD)/alpm/alloc_model
+	$(BUILD)/alpm/alloc_model
 
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants $(JOBS)

@@ -80,8 +80,9 @@ known-issues list carries it.
      - One L1 entry per VRF and family exhausts the 512 L1 entries at about 0.5% of capacity with many VRFs.
      - high
      - The LPM key is VRF then address, and L1 pivots shorter than the VRF span several VRFs. The split policy is
-       tried in a C++ allocator model first.
-     - Not built yet (ALPM).
+       tried in a C++ allocator model first (:doc:`alpm_policy`).
+     - ``make alpm-policy``: 98.8 to 99.9% of nominal with 1,024 VRFs. Two stress sets stay below 85% (README known
+       issues). ALPM RTL not built yet.
    * - DR-11
      - One stage held the L2 ECC check, pivot compare, 32-way select and L3 address, about 4.5 add delays against 2.
      - medium
@@ -102,9 +103,10 @@ known-issues list carries it.
      - After heavy route churn every L1 entry holds one route, so routes of a new VRF fall under one VRF-spanning
        entry and fail with table full at about 1,000 routes.
      - high
-     - Open. To be settled with the ALPM split policy: underfilled buckets and pairs merge into their parents by the
-       same copy-on-write, and a fill run starts after heavy deletion.
-     - Not built yet (ALPM).
+     - Underfilled buckets and L1 entries merge into their parents on delete by the same copy-on-write
+       (:doc:`alpm_policy`). In the allocator model the case emptied 507 L1 entries down to 4 and the second VRF then
+       filled to 86.0% of nominal.
+     - ``make alpm-policy`` (emptied-churn set). ALPM RTL not built yet.
    * - R2-2
      - A cuckoo chain leaves an entry only in the stash while its old slot is overwritten. With the stash compared
        one stage before the row read, a lookup can find it in neither place.
