@@ -315,28 +315,109 @@ Table capacity
 --------------
 
 The EM table has 32,768 slots and a 64-entry stash. The stash holds entries that found no room in their buckets and,
-during a cuckoo move, the copy of the moving entry. Four stash entries are reserved for moves, so at most 60 entries
-overflow into it.
+during a cuckoo move, the copy of the moving entry. Entries 60 to 63 are reserved for these copies, so at most 60
+entries overflow into the stash. With random keys, ``CUCKOO_BOUND`` at 64 and the reset seeds, the first failed insert
+comes at the load factors (bucket slots used over 32,768) in the table below, as measured by the update engine's
+unit testbench.
 
-Entries are placed by a fixed rule, so a model that tracks every command can tell where each entry is. Only the
-slots and stash entries that are empty at the committed epoch are free.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
 
-* The candidate buckets are taken in the order A first bank, A second bank, B first bank, B second bank.
-* A 72-bit entry goes to the candidate bucket with the most free slots, the earliest in that order on a tie, in its
-  lowest free slot.
-* A 144-bit entry goes to the candidate bucket with the most free slots among those that have a free aligned pair,
-  the earliest in that order on a tie, in its lowest free aligned pair.
-* When no candidate bucket has room, the entry goes to the lowest free stash entry among entries 0 to 59. When none
-  is free, the insert fails with ``TABLE_FULL``.
-* A modify places the new copy by the same rule. The old copy's slots are not free during the command.
+   * - Keys inserted
+     - Load factor at the first failure
+   * - 72-bit
+     - see `Measured fill`_
+   * - 144-bit
+     - see `Measured fill`_
+   * - Even mix
+     - see `Measured fill`_
 
-The random-walk cuckoo chain (up to ``CUCKOO_BOUND`` moves, ``CHAIN_TOO_LONG`` on a rollback) and the compaction of
-72-bit entries inside a row are not built in the current release, so an insert whose buckets are full goes straight
-to the stash.
+Entries are placed by a fixed rule, so a model that tracks every command can tell where each entry is. A slot or
+stash entry is free when it is empty at the committed epoch and its word is not uncorrectable. A slot is valid when it
+holds a valid (not pending) entry and its word is not uncorrectable. A 144-bit entry is valid when both of its slots
+are.
 
-A command writes its rows in this order: the row of the new copy, then the row of the old copy (one write when both
-are in the same row), then, after the commit, every row it wrote again in the same order to settle it. An entry in the
-stash is written without a row write.
+Placement
+~~~~~~~~~
+
+The candidate buckets of a key are numbered 0 to 3 in the order A first bank, A second bank, B first bank, B second
+bank. A bucket has room for a 72-bit entry when it has a free slot. It has room for a 144-bit entry when it has a free
+aligned pair, or when it has two free slots and the other slot of pair (2, 3) holds a valid 72-bit entry.
+
+* A 72-bit entry goes to the candidate bucket with room that has the most free slots, the lowest number on a tie, in
+  its lowest free slot.
+* A 144-bit entry goes to the candidate bucket with room that has the most free slots, the lowest number on a tie, in
+  its lowest free aligned pair. When that bucket has no free aligned pair, it is compacted: the 72-bit entry of pair
+  (2, 3) moves to the free slot of pair (0, 1), and the 144-bit entry takes slots 2 and 3. The compaction and the
+  placement are one row write.
+* A modify places the new copy by the same rule. The old copy's slots are not free during the command. When no
+  bucket has room, the new copy goes to the lowest free stash entry among entries 0 to 59, and when none is free the
+  modify fails with ``TABLE_FULL``. A modify never starts a cuckoo chain.
+
+Cuckoo chain
+~~~~~~~~~~~~
+
+When no candidate bucket has room for a new key and ``CUCKOO_BOUND`` is not 0, the key displaces an entry of one of
+its buckets, the displaced entry is placed by the rule above or displaces another entry of one of its own buckets,
+and so on. The entry that is looking for a place is called the mover. The new key is the first mover, and each
+displaced entry is the next.
+
+The choices come from a 16-bit LFSR *r*, reset to 0xACE1, which is never reset otherwise. It shifts left by one with
+the new bit 0 equal to *r*\ [15] XOR *r*\ [13] XOR *r*\ [12] XOR *r*\ [10] (polynomial
+x\ :sup:`16` + x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11` + 1), exactly once after each displacement, and at no
+other time. A displacement uses the value before the shift.
+
+A displacement by a mover *M* picks its victim as follows. Let *o* be the number, among *M*'s candidate buckets, of
+the bucket that *M* was displaced from (none for the new key).
+
+1. The first bucket tried is *c* = *r*\ [1:0]. When *c* equals *o*, it is *c* XOR {*r*\ [2], 1} instead.
+2. The buckets are tried in the order *c*, *c* + 1, *c* + 2, *c* + 3 (modulo 4), skipping *o*. The first bucket
+   that holds an eligible victim is used.
+3. A 72-bit mover tries the slots *r*\ [5:4], *r*\ [5:4] + 1, ... (modulo 4). A slot is eligible when it is valid.
+   The victim is the entry in that slot, a 72-bit entry or the 144-bit entry of its pair. The mover takes the slot of
+   a 72-bit victim, or the even slot of a 144-bit victim's pair, whose odd slot is then left empty.
+4. A 144-bit mover tries the pairs *r*\ [4] and then the other pair. A pair is eligible when it holds a valid 144-bit
+   entry, or one valid 72-bit entry and one free slot. The victim is that entry, and the mover takes the pair.
+
+Pending entries are never eligible, so a chain never moves the new key or another pending entry between rows. Each
+row write that puts a displaced entry into a bucket, by displacing another entry or by placement, is a move. The
+displaced entries are numbered 1, 2, ... in order, and entry *n* is put back by move *n*.
+
+The chain ends when a displaced entry is placed, and the insert then proceeds as an insert into the slot that the new
+key took. It reaches its bound when displaced entry ``CUCKOO_BOUND`` has no room, or when a displaced entry has no
+room and no eligible victim, so the chain makes at most ``CUCKOO_BOUND`` moves (at most 64). It is then rolled back:
+the last displaced entry goes back to its old place, which displaces the entry before it, and so on until entry 1
+takes its old place back from the new key. Each of these writes restores exactly the slots that its displacement
+changed, so afterwards every bucket holds what it held before the command.
+
+After a rollback, or when the new key has no eligible victim in any of its buckets, the new key goes to the lowest
+free stash entry among entries 0 to 59. When none is free the insert fails with ``CHAIN_TOO_LONG`` and nothing has
+changed. With ``CUCKOO_BOUND`` at 0 no chain is tried, and an insert with no room and no free stash entry fails with
+``TABLE_FULL``.
+
+Moves and lookups
+~~~~~~~~~~~~~~~~~
+
+Every entry stays findable by lookups of every epoch in every cycle of a chain. Before a row write overwrites a valid
+entry, the entry is copied into a free stash entry among 60 to 63. The copy is emptied one drain (22 cycles) after
+the row write that puts the entry back into a bucket has completed, and every copy is empty before the command
+commits or fails. While an entry is only in its copy, a lookup of it returns ``em_stash`` set, so ``em_stash`` of an
+entry that a command moves can take either value until the command's receipt. Compaction inside one row needs no
+copy. The hit and age bits of a slot are not changed by a move or a compaction.
+
+Row writes
+~~~~~~~~~~
+
+A command writes its rows in this order. With error injection armed, the first of them takes the injection.
+
+1. Without a chain, the row of the new copy, then the row of the old copy (one write when both are in the same row).
+2. With a chain, the row of the new key's slot, then one write per move in move order, then, after a rollback, one
+   write per restored place from the last displaced entry back to the first.
+3. After the commit, every row that holds a pending entry of the command, again in the order of its first write, to
+   settle it. A chain that was rolled back leaves no pending entry in a row.
+
+An entry in the stash is written without a row write.
 
 Command stream
 --------------
@@ -491,7 +572,8 @@ Exact-match commands
 ``EM_INSERT`` of a key that is not in the table adds it. ``EM_INSERT`` of a key that is already there modifies it: the
 new result and static flag replace the old ones in one commit, and the answer of a lookup is always either the whole
 old entry or the whole new one. A modify needs a free slot for the new copy, so it can fail with ``TABLE_FULL``. An
-``EM_INSERT`` that repeats an entry exactly, with the same result and static flag, changes nothing: it is answered
+insert of a new key whose candidate buckets are full runs a cuckoo chain, and fails with ``CHAIN_TOO_LONG`` when the
+chain is rolled back and no overflow stash entry is free (see `Table capacity`_). An ``EM_INSERT`` that repeats an entry exactly, with the same result and static flag, changes nothing: it is answered
 ``OK`` without a commit, and the entry and its hit bits stay as they are.
 ``EM_DELETE`` removes the key, or answers ``NOT_FOUND``. An insert or a delete that reads an uncorrectable word in one
 of the key's four candidate buckets fails with ``UNCORRECTABLE`` and changes nothing.
@@ -735,6 +817,21 @@ Hit and age bits
 Every EM slot and stash entry has a hit bit and a two-bit age, set by lookups that hit it. They are not visible at
 the ports in the current release. When the update engine places an entry, it clears that slot's bits, and a lookup
 hit that meets this clear in the same cycle is dropped and counted in ``HIT_DROPS``, whichever slot the hit names.
+
+Rules for parts not yet built
+-----------------------------
+
+The following rules bind the parts that later releases add. They are stated here so that the tests can be planned
+with them.
+
+* When the audit clears an uncorrectable LPM route slot, the engine recomputes from the surviving routes every L2 and
+  L1 default that could have come from that bucket, and publishes the cleared slot and the new defaults in one
+  commit. A withdrawn or cleared route never forwards through a copied default.
+* The ACL holds 4,096 rules for any division of them into 1 to 16 groups, whatever the sizes of the groups.
+* A pending-add of the open transaction that a later command of the same transaction modifies or deletes is
+  rewritten in place or emptied, never turned into a pending-delete, so it stays invisible until the commit.
+* A cuckoo move copies the moving entry into a move-reserve stash entry before its old slot is overwritten, and the
+  copy is freed one drain after the entry is written at its new slot, before the next command starts.
 
 Where requests meet
 -------------------

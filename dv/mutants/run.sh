@@ -18,11 +18,11 @@ mutate_one() {
   mkdir -p "$work"
   cp -r rtl dv sw Makefile "$work"/
 
-  # the recorded line, or the one line that still holds the old text after edits above it
+  # the recorded line, or after edits above it the nearest line that still holds the old text
   local at
   at=$(awk -v n="$line" -v old="$old" '{ t = $0; sub(/^[ \t]+/, "", t) }
-    t == old { hits[++k] = NR } END { for (i = 1; i <= k; i++) if (hits[i] == n) { print n; exit }
-      if (k == 1) print hits[1] }' "$work/$file")
+    t == old { d = NR - n; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { if (best != "") print best }' "$work/$file")
   if [ -z "$at" ]; then echo "$id GONE"; return; fi
   OLD="$old" NEW="$new" LINE="$at" perl -i -pe 'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD});
     substr($_, $i, length($ENV{OLD})) = $ENV{NEW} if $i >= 0 }' "$work/$file"

@@ -1,0 +1,99 @@
+Verification
+============
+
+The block is verified against one C++ transaction-level model, ``dv/model/kc_model.cpp``, written from
+:doc:`interface` without reference to the RTL. The Verilator harness in ``dv/tb`` drives the top level's ports,
+feeds every command to the model as it is sent, and checks every result against the table of the epoch that the
+result carries. Where the model and the RTL disagree, the specification decides which one is fixed.
+
+Every run starts from random initial state (Verilator ``--x-initial unique`` with ``+verilator+rand+reset+2``) with
+the bound checker modules and their concurrent assertions enabled. A test fails on any assertion, on a mismatch, on a
+receipt that differs from the model's, or when its cycle watchdog sees no progress. ``make test`` runs every case of
+``dv/tests/cases/top.list`` with its seed, the unit testbenches and the model's self-test, and ends with the line
+``N passed, N failed``. Cases listed in ``dv/tests/cases/known_fail.list`` are run and reported but do not fail the
+target. Each of them is in the README's known-issues list.
+
+Scoreboard checks
+-----------------
+
+* ``res_valid`` exactly 22 cycles after each accepted parse vector, with its tag, and never otherwise.
+* Each record equals the model's answer for its stamped epoch. The epoch never decreases and is the committed epoch
+  at entry.
+* Each receipt equals the model's receipt for the command, in command order.
+* Register reads, counters and interrupt bits where a test states them.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it exercises
+   * - ``em_basic``
+     - Inserts, lookups, deletes and modifies of 72- and 144-bit keys under full lookup load.
+   * - ``em_random``
+     - Random inserts, deletes and modifies with random command gaps and receipt backpressure, lookups of present and
+       absent keys in every cycle.
+   * - ``commit_in_flight``
+     - Commits while lookups of the old epoch are in the pipe.
+   * - ``profile_rewrite``
+     - Profile and range-checker rewrites under traffic, with the old-or-new window of the specification.
+   * - ``hot_flow_same_row``
+     - One flow at one lookup per cycle on the row that inserts write (same-row read share and write forwarding).
+   * - ``settle_same_row``
+     - Two commands in a row whose settles rewrite two slots of one row back to back.
+   * - ``empty_after_commit``
+     - A delete of an absent key and a malformed command right after a committing command.
+   * - ``reset_mid_traffic``
+     - Reset during traffic and commands, with an AXI4-Lite read, a command and a parse vector offered in the first
+       cycle after ``rst_n`` rises, then the init sweep and normal operation.
+   * - ``init_sweep_line_rate``
+     - The init sweep under line-rate parse vectors.
+   * - ``ecc_inject``
+     - Single- and double-bit injection, lookup errors, counters, interrupt bits, the error log and ``UNCORRECTABLE``.
+   * - ``malformed``
+     - Unknown opcodes, short and long commands with resynchronisation on ``tlast``, padding bits, unbuilt opcodes.
+   * - ``rcpt_backpressure``
+     - A held receipt stream until the receipt queue fills and the command stream stalls.
+   * - ``counters``
+     - Counter snapshots against the harness's own counts.
+   * - ``stash_overflow``
+     - Keys forced into the same four buckets until the stash fills and ``TABLE_FULL`` follows.
+
+Planned tests
+-------------
+
+These cases wait for the parts that later releases add. Each one checks a rule of :doc:`interface` or a row of
+:doc:`design_review`.
+
+* A fill run that starts after heavy route deletion in another VRF (R2-1). Today it runs in the allocator model only.
+* A lookup of an entry during every step of a cuckoo chain, with the stash compare at its fixed stage (R2-2).
+* An audit that clears an uncorrectable route slot whose route was copied into pivot defaults, then a delete of that
+  route and lookups across its range (R2-3).
+* ACL layouts of unequal groups, such as 15 groups of 200 rules and one of 1,096 (R2-4).
+* Transactions that modify or delete a key added earlier in the same transaction.
+
+Unit testbenches
+----------------
+
+``dv/unit/tmem`` checks one table-memory bank against an independent bank and SECDED model: fixed lookup latency,
+same-row read sharing, write forwarding, read-modify-write merging, the poison rule, injection, back-to-back writes of
+one row and the init sweep over random contents. ``dv/unit/upd_em`` checks the update engine against a behavioural
+table memory and its own expected model, in two builds (a full row log and a one-row log for ``TXN_TOO_LARGE``),
+and looks up the key in flight at every epoch still in the pipe in every cycle.
+
+Protocol models
+---------------
+
+``make model`` runs the Murphi models described in :doc:`protocol`. It needs rumur and is not part of CI.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn by ``dv/mutants/draw.sh`` with ``shuf``
+from the units' RTL, half of them on control lines, each with the tests that must catch it. ``make mutants`` applies
+each fault to a copy of the tree, builds it and runs its tests there. A fault that builds and is not caught fails the
+target unless ``dv/mutants/waivers.tsv`` waives it with a reason. Rows are never redrawn. Later draws only add rows
+for units whose tests have just started to pass.
