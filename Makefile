@@ -23,6 +23,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall --assert -f $(RTL_F) -f $(CHK_F) rtl/lint.vlt --top-module $(TOP)
 	slang --top $(TOP) -f $(RTL_F)
 	slang --top $(TOP) -f $(RTL_F) -f $(CHK_F)
+	verible-verilog-format --verify $(shell cat $(RTL_F) $(CHK_F))
 	@echo "lint: clean"
 
 # top-level harness

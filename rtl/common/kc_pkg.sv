@@ -95,17 +95,17 @@ package kc_pkg;
   } kc_byte_sel_t;
 
   typedef struct packed {
-    logic                            em_enable;
-    logic                            em_wide;
-    logic                            lpm_enable;
-    logic                            lpm_ipv6;
-    logic                            acl_enable;
-    logic                            acl_wide;
-    logic [VRF_W-1:0]                lpm_vrf;
-    logic [RANGE_N-1:0]              acl_range_mask;
-    kc_byte_sel_t [EM_SEL_N-1:0]     em_sel;
-    kc_byte_sel_t [LPM_SEL_N-1:0]    lpm_sel;
-    kc_byte_sel_t [ACL_SEL_N-1:0]    acl_sel;
+    logic                         em_enable;
+    logic                         em_wide;
+    logic                         lpm_enable;
+    logic                         lpm_ipv6;
+    logic                         acl_enable;
+    logic                         acl_wide;
+    logic [VRF_W-1:0]             lpm_vrf;
+    logic [RANGE_N-1:0]           acl_range_mask;
+    kc_byte_sel_t [EM_SEL_N-1:0]  em_sel;
+    kc_byte_sel_t [LPM_SEL_N-1:0] lpm_sel;
+    kc_byte_sel_t [ACL_SEL_N-1:0] acl_sel;
   } kc_profile_t;
 
   localparam int PROFILE_W = $bits(kc_profile_t);
@@ -118,16 +118,16 @@ package kc_pkg;
   } kc_range_cfg_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic                       wide;
-    logic [EM_KEY_WIDE_W-1:0]   key;
+    logic                     valid;
+    logic                     wide;
+    logic [EM_KEY_WIDE_W-1:0] key;
   } kc_em_key_t;
 
   typedef struct packed {
-    logic                    valid;
-    logic                    ipv6;
-    logic [VRF_W-1:0]        vrf;
-    logic [LPM_ADDR_W-1:0]   addr;
+    logic                  valid;
+    logic                  ipv6;
+    logic [VRF_W-1:0]      vrf;
+    logic [LPM_ADDR_W-1:0] addr;
   } kc_lpm_key_t;
 
   typedef struct packed {
@@ -171,7 +171,7 @@ package kc_pkg;
   } kc_stash_entry_t;
 
   typedef struct packed {
-    logic [EM_ROW_W-1:0]                row;
+    logic [EM_ROW_W-1:0]                 row;
     logic [$clog2(EM_BANKS_PER_WAY)-1:0] bank_first;
     logic [$clog2(EM_BANKS_PER_WAY)-1:0] bank_second;
   } kc_em_bucket_t;
@@ -303,20 +303,20 @@ package kc_pkg;
 
   // memory error reporting
   typedef enum logic [3:0] {
-    TBL_EM   = 4'd0,
-    TBL_L2   = 4'd1,
-    TBL_L3   = 4'd2,
-    TBL_VRF  = 4'd3,
-    TBL_ACL  = 4'd4
+    TBL_EM  = 4'd0,
+    TBL_L2  = 4'd1,
+    TBL_L3  = 4'd2,
+    TBL_VRF = 4'd3,
+    TBL_ACL = 4'd4
   } kc_table_e;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 uncorrectable;
-    kc_table_e            table_id;
-    logic [4:0]           bank;
-    logic [12:0]          row;
-    logic [3:0]           slot;
+    logic        valid;
+    logic        uncorrectable;
+    kc_table_e   table_id;
+    logic [4:0]  bank;
+    logic [12:0] row;
+    logic [3:0]  slot;
   } kc_ecc_event_t;
 
   typedef struct packed {
@@ -358,7 +358,7 @@ package kc_pkg;
 
   function automatic logic [31:0] crc32c_key(input logic [EM_KEY_WIDE_W-1:0] key, input logic wide);
     logic [31:0] crc;
-    logic [7:0]  data_byte;
+    logic [ 7:0] data_byte;
     int          nbytes;
     crc = 32'hffff_ffff;
     nbytes = wide ? EM_KEY_WIDE_BYTES : EM_KEY_NARROW_BYTES;
@@ -414,7 +414,8 @@ package kc_pkg;
   endfunction
 
   // pending-state visibility for a lookup of the given epoch parity
-  function automatic logic entry_visible(input kc_state_e state, input logic tag, input logic parity);
+  function automatic logic entry_visible(input kc_state_e state, input logic tag,
+                                         input logic parity);
     logic visible;
     case (state)
       ST_VALID:    visible = 1'b1;
