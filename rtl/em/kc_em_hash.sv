@@ -20,8 +20,8 @@ module kc_em_hash
 
   typedef logic [HASH_W-1:0][EM_KEY_WIDE_W-1:0] crc_matrix_t;
 
-  // The CRC of a fixed-length key is affine in the key bits, so each output bit is the parity of a constant key mask.
-  // The masks come from the package function at elaboration and keep every output a balanced xor tree.
+  // the CRC of a fixed-length key is affine in the key bits, so each output bit is the parity of a constant key mask.
+  // the masks come from the package function at elaboration and keep every output a balanced xor tree.
   function automatic crc_matrix_t crc_matrix(input logic wide);
     crc_matrix_t              matrix;
     logic        [HASH_W-1:0] offset;

@@ -138,7 +138,7 @@ module kc_em_lkp
 
   kc_em_res_t                        em_res_c13;
 
-  // A lookup that entered during the init sweep never reads the table.
+  // a lookup that entered during the init sweep never reads the table.
   assign em_active_s4 = keybld_em_key_s4.valid && keybld_em_meta_s4.valid && keybld_em_init_s4;
 
   // key pipe

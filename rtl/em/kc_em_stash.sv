@@ -104,7 +104,7 @@ module kc_em_stash
     assign stash_upd_entries[i].key       = stash_key_q[i];
   end
 
-  // Every field of an entry, result included, is taken in this one cycle. A settle or a rewrite of the entry one
+  // every field of an entry, result included, is taken in this one cycle. A settle or a rewrite of the entry one
   // cycle later must not reach the lookup.
   always_comb begin
     for (int i = 0; i < STASH_N; i++) begin

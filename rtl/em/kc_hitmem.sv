@@ -159,7 +159,7 @@ module kc_hitmem
     end
   end
 
-  // The row being written this cycle was read before its write, so its data comes from the write stage. A row
+  // the row being written this cycle was read before its write, so its data comes from the write stage. A row
   // written one cycle later is covered by the wrapper's write-first bypass.
   assign hit_mod_forward = hit_wr_write && (hit_wr_addr == hit_mod_addr);
 

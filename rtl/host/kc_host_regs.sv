@@ -473,7 +473,7 @@ module kc_host_regs
   assign host_keybld_prof_addr = host_w_data[PROFILE_IDX_W-1:0];
   assign host_keybld_prof_wdata = kc_profile_t'(host_win_data);
 
-  // Range checkers sample their settings three cycles after the vector, so
+  // range checkers sample their settings three cycles after the vector, so
   // the range commit lands one cycle after the profile commit. This keeps a
   // vector accepted before the write handshake on the old settings.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -539,8 +539,8 @@ module kc_host_regs
     end
   end
 
-  // The high half trails the low half by one cycle through the carry flop.
-  // The snapshot takes the high half's next value, which matches the low
+  // the high half trails the low half by one cycle through the carry flop.
+  // the snapshot takes the high half's next value, which matches the low
   // half it copies in the same edge.
   for (genvar k = 0; k < CntN; k++) begin : g_cnt
     logic [  CntHalfW:0] lo_sum;
