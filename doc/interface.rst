@@ -318,7 +318,7 @@ The EM table has 32,768 slots and a 64-entry stash. The stash holds entries that
 during a cuckoo move, the copy of the moving entry. Entries 60 to 63 are reserved for these copies, so at most 60
 entries overflow into the stash. With random keys, ``CUCKOO_BOUND`` at 64 and the reset seeds, the first failed insert
 comes at the load factors (bucket slots used over 32,768) in the table below, as measured by the update engine's
-unit testbench.
+unit testbench. The failure is then ``CHAIN_TOO_LONG`` with the 60 overflow entries in use.
 
 .. list-table::
    :header-rows: 1
@@ -327,11 +327,11 @@ unit testbench.
    * - Keys inserted
      - Load factor at the first failure
    * - 72-bit
-     - see `Measured fill`_
+     - 99.7%
    * - 144-bit
-     - see `Measured fill`_
-   * - Even mix
-     - see `Measured fill`_
+     - 98.4%
+   * - Even mix (each key 72-bit or 144-bit with equal chance)
+     - 95.9%
 
 Entries are placed by a fixed rule, so a model that tracks every command can tell where each entry is. A slot or
 stash entry is free when it is empty at the committed epoch and its word is not uncorrectable. A slot is valid when it

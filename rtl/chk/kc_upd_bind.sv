@@ -73,6 +73,7 @@ bind kc_upd_em kc_upd_em_chk u_kc_upd_em_chk (
     .upd_hitmem_clr_wide   (upd_hitmem_clr_wide),
     .em_idle               (state_q == EM_IDLE),
     .em_apply              (state_q == EM_APPLY),
+    .em_chain              (ch_active_q),
     .lane_bank_q           (lane_bank_q),
     .lane_row_q            (lane_row_q),
     .lane_rd_pend_q        (lane_rd_pend_q),

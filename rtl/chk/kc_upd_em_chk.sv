@@ -39,6 +39,7 @@ module kc_upd_em_chk
 
     input logic                     em_idle,
     input logic                     em_apply,
+    input logic                     em_chain,
     input logic [EM_BANK_IDX_W-1:0] lane_bank_q   [EM_CAND],
     input logic [     EM_ROW_W-1:0] lane_row_q    [EM_CAND],
     input logic [      EM_CAND-1:0] lane_rd_pend_q,
@@ -54,6 +55,8 @@ module kc_upd_em_chk
   logic            [EM_BANKS-1:0] bank_wr_wait;
   logic            [EM_BANKS-1:0] bank_cmd_write_ok;
   logic            [EM_BANKS-1:0] bank_settle_write_ok;
+  logic            [EM_BANKS-1:0] bank_chain_write_ok;
+  logic                           copies_empty;
   logic                           lanes_distinct;
   logic                           clr_in_lane;
   // only the fields a delete must keep are compared
@@ -84,11 +87,19 @@ module kc_upd_em_chk
     for (int b = 0; b < EM_BANKS; b++) begin
       bank_cmd_write_ok[b]    = 1'b1;
       bank_settle_write_ok[b] = 1'b1;
+      bank_chain_write_ok[b]  = 1'b1;
       for (int s = 0; s < EM_SLOTS; s++) begin
         if (upd_tmem_em_mnt_wmask[b][s]) begin
-          if (!((upd_tmem_em_mnt_wdata[b][s].state inside {ST_PEND_ADD, ST_PEND_DEL}) &&
-                (upd_tmem_em_mnt_wdata[b][s].tag == !ctrl_em_parity))) begin
+          // a compaction carries one valid entry along with the new copy
+          if (!(((upd_tmem_em_mnt_wdata[b][s].state inside {ST_PEND_ADD, ST_PEND_DEL}) &&
+                 (upd_tmem_em_mnt_wdata[b][s].tag == !ctrl_em_parity)) ||
+                (upd_tmem_em_mnt_wdata[b][s].state == ST_VALID))) begin
             bank_cmd_write_ok[b] = 1'b0;
+          end
+          if (!((upd_tmem_em_mnt_wdata[b][s].state inside {ST_VALID, ST_EMPTY}) ||
+                ((upd_tmem_em_mnt_wdata[b][s].state == ST_PEND_ADD) &&
+                 (upd_tmem_em_mnt_wdata[b][s].tag == !ctrl_em_parity)))) begin
+            bank_chain_write_ok[b] = 1'b0;
           end
           if (!(upd_tmem_em_mnt_wdata[b][s].state inside {ST_VALID, ST_EMPTY})) begin
             bank_settle_write_ok[b] = 1'b0;
@@ -108,6 +119,13 @@ module kc_upd_em_chk
   end
 
   assign stash_old = stash_upd_entries[upd_stash_idx];
+
+  always_comb begin
+    copies_empty = 1'b1;
+    for (int i = STASH_OVERFLOW_N; i < STASH_N; i++) begin
+      if (stash_upd_entries[i].state != ST_EMPTY) copies_empty = 1'b0;
+    end
+  end
   assign reset_active = !rst_n;
 
   default clocking @(posedge clk);
@@ -160,7 +178,9 @@ module kc_upd_em_chk
     a_write_cmd_state :
     assert property (req && write && em_apply |-> bank_cmd_write_ok[b]);
     a_write_settle_state :
-    assert property (req && write && !em_apply |-> bank_settle_write_ok[b]);
+    assert property (req && write && !em_apply && !em_chain |-> bank_settle_write_ok[b]);
+    a_write_chain_state :
+    assert property (req && write && em_chain |-> bank_chain_write_ok[b]);
     a_no_read_in_apply :
     assert property (req && em_apply |-> write);
     a_rvalid_expected :
@@ -210,9 +230,9 @@ module kc_upd_em_chk
 
   // stash and hit memory writes
   a_stash_in_apply :
-  assert property (upd_stash_we |-> em_apply);
+  assert property (upd_stash_we |-> em_apply || em_chain);
   a_stash_pending :
-  assert property (upd_stash_we |->
+  assert property (upd_stash_we && em_apply |->
       (upd_stash_entry.state inside {ST_PEND_ADD, ST_PEND_DEL}) &&
       (upd_stash_entry.tag == !ctrl_em_parity) && !upd_stash_entry.move_copy);
   a_stash_overflow_only :
@@ -226,6 +246,17 @@ module kc_upd_em_chk
   a_stash_add_free :
   assert property (upd_stash_we && (upd_stash_entry.state == ST_PEND_ADD) |->
       stash_old.state == ST_EMPTY);
+  // chain stash writes are move copies in the reserve, or their release
+  a_stash_copy :
+  assert property (upd_stash_we && em_chain |->
+      (upd_stash_idx >= STASH_IDX_W'(STASH_OVERFLOW_N)) &&
+      (((upd_stash_entry.state == ST_VALID) && upd_stash_entry.move_copy) ||
+       (upd_stash_entry.state == ST_EMPTY)));
+  a_copy_into_free :
+  assert property (upd_stash_we && em_chain && (upd_stash_entry.state == ST_VALID) |->
+      stash_old.state == ST_EMPTY);
+  a_copies_freed :
+  assert property (em_ctrl_plan_valid || em_idle |-> copies_empty);
   a_clr_in_apply :
   assert property (upd_hitmem_clr_valid |-> em_apply && upd_hitmem_clr_loc.valid);
   a_clr_bucket :
@@ -239,6 +270,10 @@ module kc_upd_em_chk
   cover property (upd_stash_we && (upd_stash_entry.state == ST_PEND_ADD));
   c_stash_del :
   cover property (upd_stash_we && (upd_stash_entry.state == ST_PEND_DEL));
+  c_chain :
+  cover property (em_chain && upd_stash_we && (upd_stash_entry.state == ST_VALID));
+  c_chain_to_plan :
+  cover property (em_chain ##1 em_ctrl_plan_valid && (em_ctrl_plan_code == RC_CHAIN_TOO_LONG));
   c_settle_wait_bank :
   cover property (ctrl_em_settle_valid && !em_ctrl_settle_ready);
 

@@ -322,6 +322,7 @@ module kc_alpm
       .upd_all_epoch         (upd_all_epoch),
       .host_upd_seed_we      (host_upd_seed_we),
       .host_upd_seed_wdata   (host_upd_seed_wdata),
+      .host_upd_cuckoo_bound (host_upd_cuckoo_bound),
       .upd_all_seed_a        (upd_all_seed_a),
       .upd_all_seed_b        (upd_all_seed_b),
       .upd_em_gen_a          (upd_em_gen_a),

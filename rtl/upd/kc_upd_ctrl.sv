@@ -22,6 +22,7 @@ module kc_upd_ctrl
 
     input  logic [         1:0] host_upd_seed_we,
     input  logic [  SEED_W-1:0] host_upd_seed_wdata,
+    input  logic [         6:0] host_upd_cuckoo_bound,
     output logic [  SEED_W-1:0] upd_all_seed_a,
     output logic [  SEED_W-1:0] upd_all_seed_b,
     output logic                upd_em_gen_a,
@@ -479,6 +480,7 @@ module kc_upd_ctrl
       .ctrl_em_seed_b        (seed_b_q),
       .ctrl_em_gen_a         (upd_em_gen_a),
       .ctrl_em_gen_b         (upd_em_gen_b),
+      .ctrl_em_bound         (host_upd_cuckoo_bound),
       .em_ctrl_plan_valid    (em_ctrl_plan_valid),
       .em_ctrl_plan_code     (em_ctrl_plan_code),
       .em_ctrl_plan_change   (em_ctrl_plan_change),

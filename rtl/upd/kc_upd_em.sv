@@ -15,6 +15,7 @@ module kc_upd_em
     input logic [       SEED_W-1:0] ctrl_em_seed_b,
     input logic                     ctrl_em_gen_a,
     input logic                     ctrl_em_gen_b,
+    input logic [              6:0] ctrl_em_bound,
 
     output logic                                em_ctrl_plan_valid,
     output kc_rcode_e                           em_ctrl_plan_code,
@@ -63,14 +64,26 @@ module kc_upd_em
   localparam int STASH_OVERFLOW_N = STASH_N - STASH_MOVE_RESERVE;
   localparam int WAY_LANES = LANES / EM_WAYS;
 
-  typedef enum logic [2:0] {
+  localparam int BOUND_W = $clog2(CUCKOO_BOUND_MAX + 1);
+  localparam int COPY_IDX_W = $clog2(STASH_MOVE_RESERVE);
+
+  typedef enum logic [3:0] {
     EM_IDLE,
     EM_HASH_MIX,
     EM_HASH_BUCKET,
     EM_READ,
     EM_DECIDE,
     EM_PLAN,
-    EM_APPLY
+    EM_APPLY,
+    EM_CH_EVAL,
+    EM_CH_COPY,
+    EM_CH_WRITE,
+    EM_CH_HASH,
+    EM_RB_ISSUE,
+    EM_RB_READ,
+    EM_RB_COPY,
+    EM_RB_WRITE,
+    EM_CH_END
   } kc_upd_em_state_e;
 
   // first slot, or first aligned pair, of a slot mask
@@ -101,8 +114,94 @@ module kc_upd_em
     return pairs;
   endfunction
 
+  // one slot of an entry, upper half in the even slot of a pair
+  function automatic kc_em_slot_t entry_slot(
+      input logic [EM_KEY_WIDE_W-1:0] key, input logic wide, input logic is_static,
+      input logic [EM_RESULT_W-1:0] result, input logic odd, input kc_state_e state,
+      input logic tag, input logic gen);
+    kc_em_slot_t slot;
+    slot = '0;
+    slot.state = state;
+    slot.tag = tag;
+    slot.gen = gen;
+    slot.wide = wide;
+    slot.upper = wide && odd;
+    slot.is_static = is_static;
+    slot.result = result;
+    slot.key = (wide && !odd) ? key[EM_KEY_WIDE_W-1:EM_KEY_NARROW_W] : key[EM_KEY_NARROW_W-1:0];
+    return slot;
+  endfunction
+
   kc_upd_em_state_e                     state_q;
   kc_upd_em_state_e                     state_d;
+
+  // mover of a cuckoo chain; the new key is the first
+  logic             [EM_KEY_WIDE_W-1:0] mv_key_q;
+  logic                                 mv_wide_q;
+  logic                                 mv_static_q;
+  logic             [  EM_RESULT_W-1:0] mv_result_q;
+  logic                                 mv_new_q;
+  logic             [   COPY_IDX_W-1:0] mv_copy_idx_q;
+  logic                                 origin_valid_q;
+  logic             [EM_BANK_IDX_W-1:0] origin_bank_q;
+  logic             [     EM_ROW_W-1:0] origin_row_q;
+  logic             [      BOUND_W-1:0] bound_q;
+  logic                                 ch_active_q;
+  logic                                 ch_ok_q;
+  logic                                 ch_final_q;
+  logic             [EM_BANK_IDX_W-1:0] k_bank_q;
+  logic             [     EM_ROW_W-1:0] k_row_q;
+  logic             [EM_SLOT_IDX_W-1:0] k_slot_q;
+
+  // one chain row write
+  logic             [   LANE_IDX_W-1:0] ch_lane_q;
+  logic             [     EM_SLOTS-1:0] ch_wmask_q;
+  kc_em_row_t                           ch_wdata_q;
+  kc_stash_entry_t                      ch_victim_q;
+  logic             [   COPY_IDX_W-1:0] ch_victim_idx_q;
+  logic             [EM_SLOT_IDX_W-1:0] ch_mover_slot_q;
+  logic                                 ch_wr_issue;
+  logic                                 ch_wr_done;
+  logic                                 ch_copy_req;
+  logic                                 ch_end_go;
+  logic                                 ch_eval_place;
+  logic                                 ch_eval_bound;
+  logic                                 ch_eval_pick;
+  logic             [     EM_SLOTS-1:0] ch_place_mask;
+  kc_em_row_t                           ch_place_data;
+  logic             [     EM_SLOTS-1:0] ch_disp_mask;
+  logic             [     EM_SLOTS-1:0] ch_disp_mover;
+  kc_em_row_t                           ch_disp_data;
+  logic             [EM_SLOT_IDX_W-1:0] ch_disp_slot;
+  logic             [     EM_SLOTS-1:0] rb_mask;
+  kc_em_row_t                           rb_data;
+  logic             [EM_SLOT_IDX_W-1:0] rb_writer_slot;
+  kc_stash_entry_t                      rb_writer;
+
+  // chain datapath
+  logic                                 pick_valid;
+  logic             [   LANE_IDX_W-1:0] pick_lane;
+  logic             [EM_SLOT_IDX_W-1:0] pick_slot;
+  logic                                 pick_pair;
+  kc_stash_entry_t                      pick_victim;
+  logic                                 pick_take;
+  logic                                 path_push;
+  logic                                 path_pop;
+  logic             [EM_BANK_IDX_W-1:0] path_bank;
+  logic             [     EM_ROW_W-1:0] path_row;
+  logic             [EM_SLOT_IDX_W-1:0] path_slot;
+  logic                                 path_pair;
+  logic             [      BOUND_W-1:0] path_depth;
+  logic                                 copy_ack;
+  logic             [   COPY_IDX_W-1:0] copy_idx;
+  logic                                 copy_arm;
+  logic                                 copies_free;
+  logic                                 cuckoo_stash_we;
+  logic             [  STASH_IDX_W-1:0] cuckoo_stash_idx;
+  kc_stash_entry_t                      cuckoo_stash_entry;
+  logic                                 apply_stash_we;
+  logic             [  STASH_IDX_W-1:0] apply_stash_idx;
+  kc_stash_entry_t                      apply_stash_entry;
 
   logic                                 new_tag;
   logic                                 parity;
@@ -176,6 +275,16 @@ module kc_upd_em
   logic             [  PLAN_ROWS_W-1:0] dec_rows_d;
   logic             [   LANE_IDX_W-1:0] dec_add_lane_d;
   logic             [EM_SLOT_IDX_W-1:0] dec_add_slot_d;
+  logic             [     EM_SLOTS-1:0] dec_move_to_d       [LANES];
+  logic             [EM_SLOT_IDX_W-1:0] dec_move_from_d;
+  logic                                 dec_chain_d;
+
+  // placement of the mover
+  logic                                 fit_valid;
+  logic             [   LANE_IDX_W-1:0] fit_lane;
+  logic             [     EM_SLOTS-1:0] fit_mask;
+  logic             [     EM_SLOTS-1:0] fit_move_to;
+  logic             [EM_SLOT_IDX_W-1:0] fit_move_from;
 
   kc_rcode_e                            dec_code_q;
   logic                                 dec_change_q;
@@ -188,6 +297,9 @@ module kc_upd_em
   logic             [  PLAN_ROWS_W-1:0] dec_rows_q;
   logic             [   LANE_IDX_W-1:0] dec_add_lane_q;
   logic             [EM_SLOT_IDX_W-1:0] dec_add_slot_q;
+  logic             [     EM_SLOTS-1:0] dec_move_to_q       [LANES];
+  logic             [EM_SLOT_IDX_W-1:0] dec_move_from_q;
+  logic                                 dec_log_only_q;
 
   // apply
   logic                                 apply_start;
@@ -208,17 +320,35 @@ module kc_upd_em
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      EM_IDLE:        if (ctrl_em_start) state_d = EM_HASH_MIX;
-      EM_HASH_MIX:    state_d = EM_HASH_BUCKET;
+      EM_IDLE: if (ctrl_em_start) state_d = EM_HASH_MIX;
+      EM_HASH_MIX: state_d = EM_HASH_BUCKET;
       EM_HASH_BUCKET: state_d = EM_READ;
-      EM_READ:        if (&lane_got_q) state_d = EM_DECIDE;
-      EM_DECIDE:      state_d = EM_PLAN;
+      EM_READ: if (&lane_got_q) state_d = ch_active_q ? EM_CH_EVAL : EM_DECIDE;
+      EM_DECIDE: state_d = dec_chain_d ? EM_CH_EVAL : EM_PLAN;
       EM_PLAN: begin
         if (ctrl_em_apply) state_d = EM_APPLY;
         else if (ctrl_em_cancel) state_d = EM_IDLE;
       end
-      EM_APPLY:       if (apply_done) state_d = EM_IDLE;
-      default:        state_d = EM_IDLE;
+      EM_APPLY: if (apply_done) state_d = EM_IDLE;
+      EM_CH_EVAL: begin
+        if (ch_eval_place || ch_eval_pick) state_d = EM_CH_COPY;
+        else if (ch_eval_bound) state_d = EM_RB_ISSUE;
+        else state_d = EM_CH_END;
+      end
+      EM_CH_COPY: if (copy_ack || ch_final_q) state_d = EM_CH_WRITE;
+      EM_CH_WRITE: begin
+        if (ch_wr_done) state_d = ch_final_q ? EM_CH_END : EM_CH_HASH;
+      end
+      EM_CH_HASH: state_d = EM_HASH_MIX;
+      EM_RB_ISSUE: state_d = EM_RB_READ;
+      EM_RB_READ:
+      if (lane_got_q[0]) state_d = (path_depth == BOUND_W'(1)) ? EM_RB_WRITE : EM_RB_COPY;
+      EM_RB_COPY: if (copy_ack) state_d = EM_RB_WRITE;
+      EM_RB_WRITE: begin
+        if (ch_wr_done) state_d = (path_depth == BOUND_W'(1)) ? EM_CH_END : EM_RB_ISSUE;
+      end
+      EM_CH_END: if (copies_free) state_d = EM_PLAN;
+      default: state_d = EM_IDLE;
     endcase
   end
 
@@ -234,6 +364,8 @@ module kc_upd_em
   always_ff @(posedge clk) begin
     if ((state_q == EM_IDLE) && ctrl_em_start) begin
       hash_crc_s1 <= crc32c_key(ctrl_em_key, ctrl_em_wide);
+    end else if (state_q == EM_CH_HASH) begin
+      hash_crc_s1 <= crc32c_key(mv_key_q, mv_wide_q);
     end
   end
 
@@ -286,7 +418,7 @@ module kc_upd_em
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == EM_HASH_MIX) begin
+    if ((state_q == EM_HASH_MIX) && !ch_active_q) begin
       stash_hit_s2        <= stash_hit_c1;
       stash_hit_idx_s2    <= stash_hit_idx_c1;
       stash_hit_onehot_s2 <= stash_hit_onehot_c1;
@@ -304,7 +436,7 @@ module kc_upd_em
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == EM_HASH_BUCKET) begin
+    if ((state_q == EM_HASH_BUCKET) && !ch_active_q) begin
       stash_old_s3 <= stash_old_c2;
     end
   end
@@ -343,10 +475,12 @@ module kc_upd_em
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       if (state_q == EM_APPLY) begin
-        lane_wmask[l] = dec_del_mask_q[l] | dec_add_mask_q[l];
+        lane_wmask[l] = dec_del_mask_q[l] | dec_add_mask_q[l] | dec_move_to_q[l];
         for (int s = 0; s < EM_SLOTS; s++) begin
           lane_wdata[l][s] = lane_buf_q[l][s];
-          if (dec_del_mask_q[l][s]) begin
+          if (dec_move_to_q[l][s]) begin
+            lane_wdata[l][s] = lane_buf_q[l][dec_move_from_q];
+          end else if (dec_del_mask_q[l][s]) begin
             lane_wdata[l][s].state = ST_PEND_DEL;
             lane_wdata[l][s].tag   = new_tag;
           end else if (dec_add_mask_q[l][s]) begin
@@ -361,6 +495,9 @@ module kc_upd_em
                 ctrl_em_key[EM_KEY_WIDE_W-1:EM_KEY_NARROW_W] : ctrl_em_key[EM_KEY_NARROW_W-1:0];
           end
         end
+      end else if ((state_q == EM_CH_WRITE) || (state_q == EM_RB_WRITE)) begin
+        lane_wmask[l] = (ch_lane_q == LANE_IDX_W'(l)) ? ch_wmask_q : '0;
+        lane_wdata[l] = ch_wdata_q;
       end else begin
         lane_wmask[l] = lane_settle_mask[l];
         lane_wdata[l] = lane_settle_row[l];
@@ -433,6 +570,14 @@ module kc_upd_em
           lane_row_q[l] <= (l < WAY_LANES) ? bucket_a.row : bucket_b.row;
           lane_rd_pend_q[l] <= 1'b1;
           lane_got_q[l] <= 1'b0;
+        end else if ((state_q == EM_RB_ISSUE) && (l == 0)) begin
+          lane_bank_q[l] <= path_bank;
+          lane_row_q[l] <= path_row;
+          lane_rd_pend_q[l] <= 1'b1;
+          lane_got_q[l] <= 1'b0;
+        end else if (ch_end_go && (l == 0)) begin
+          lane_bank_q[l] <= k_bank_q;
+          lane_row_q[l]  <= k_row_q;
         end else if (settle_take && (settle_lane == LANE_IDX_W'(l))) begin
           lane_bank_q[l] <= ctrl_em_settle_bank;
           lane_row_q[l] <= ctrl_em_settle_row;
@@ -458,7 +603,11 @@ module kc_upd_em
           end
           if (apply_start) begin
             lane_wr_pend_q[l] <= |(dec_del_mask_q[l] | dec_add_mask_q[l]);
-            lane_log_q[l] <= |(dec_del_mask_q[l] | dec_add_mask_q[l]);
+            lane_log_q[l] <= (|(dec_del_mask_q[l] | dec_add_mask_q[l])) ||
+                (dec_log_only_q && (l == 0));
+          end
+          if (ch_wr_issue && (ch_lane_q == LANE_IDX_W'(l))) begin
+            lane_wr_pend_q[l] <= 1'b1;
           end
           if (lane_wr_pend_q[l] && lane_gnt[l]) begin
             lane_wr_pend_q[l] <= 1'b0;
@@ -516,6 +665,47 @@ module kc_upd_em
     end
   end
 
+  // least loaded candidate with room, ties to the lower lane; a wide mover may compact a row
+  always_comb begin
+    logic [   SLOT_CNT_W-1:0] fit_free;
+    logic [   SLOT_CNT_W-1:0] lane_free;
+    logic [     EM_SLOTS-1:0] lane_pairs;
+    logic                     compact_ok;
+    logic [EM_SLOT_IDX_W-1:0] compact_from;
+    logic [EM_SLOT_IDX_W-1:0] compact_to;
+    logic                     room;
+    fit_valid     = 1'b0;
+    fit_lane      = '0;
+    fit_free      = '0;
+    fit_mask      = '0;
+    fit_move_to   = '0;
+    fit_move_from = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_free = '0;
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        lane_free = lane_free + SLOT_CNT_W'(cmp_free_q[l][s]);
+      end
+      lane_pairs = pair_free(cmp_free_q[l]);
+      compact_from = cmp_free_q[l][2] ? 2'd3 : 2'd2;
+      compact_to = cmp_free_q[l][0] ? 2'd0 : 2'd1;
+      compact_ok   = (lane_free >= SLOT_CNT_W'(2)) && !(|lane_pairs) && !lane_err_q[l][compact_from] &&
+          (lane_buf_q[l][compact_from].state == ST_VALID) && !lane_buf_q[l][compact_from].wide;
+      room = mv_wide_q ? ((|lane_pairs) || compact_ok) : (|cmp_free_q[l]);
+      if (room && (!fit_valid || (lane_free > fit_free))) begin
+        fit_valid = 1'b1;
+        fit_lane = LANE_IDX_W'(l);
+        fit_free = lane_free;
+        fit_mask = (mv_wide_q && !(|lane_pairs)) ? 4'b1100 :
+            first_entry(mv_wide_q ? lane_pairs : cmp_free_q[l], mv_wide_q);
+        fit_move_to = '0;
+        fit_move_from = compact_from;
+        if (mv_wide_q && !(|lane_pairs)) begin
+          fit_move_to[compact_to] = 1'b1;
+        end
+      end
+    end
+  end
+
   // decision
   always_comb begin
     logic                   bucket_hit;
@@ -524,12 +714,6 @@ module kc_upd_em
     logic [EM_RESULT_W-1:0] old_result;
     logic                   old_static;
     logic                   identical;
-    logic                   fit_valid;
-    logic [ LANE_IDX_W-1:0] fit_lane;
-    logic [ SLOT_CNT_W-1:0] fit_free;
-    logic [ SLOT_CNT_W-1:0] lane_free;
-    logic [   EM_SLOTS-1:0] lane_room;
-    logic [   EM_SLOTS-1:0] fit_mask;
     logic                   place;
     logic                   delete_hit;
 
@@ -553,26 +737,7 @@ module kc_upd_em
         end
       end
     end
-    identical = found && (old_result == ctrl_em_result) && (old_static == ctrl_em_static);
-
-    // least loaded candidate with room, ties to the lower lane
-    fit_valid = 1'b0;
-    fit_lane  = '0;
-    fit_free  = '0;
-    fit_mask  = '0;
-    for (int l = 0; l < LANES; l++) begin
-      lane_free = '0;
-      for (int s = 0; s < EM_SLOTS; s++) begin
-        lane_free = lane_free + SLOT_CNT_W'(cmp_free_q[l][s]);
-      end
-      lane_room = ctrl_em_wide ? pair_free(cmp_free_q[l]) : cmp_free_q[l];
-      if ((|lane_room) && (!fit_valid || (lane_free > fit_free))) begin
-        fit_valid = 1'b1;
-        fit_lane  = LANE_IDX_W'(l);
-        fit_free  = lane_free;
-        fit_mask  = first_entry(lane_room, ctrl_em_wide);
-      end
-    end
+    identical       = found && (old_result == ctrl_em_result) && (old_static == ctrl_em_static);
 
     dec_code_d      = RC_OK;
     dec_change_d    = 1'b0;
@@ -582,6 +747,7 @@ module kc_upd_em
     dec_count_dec_d = 1'b0;
     place           = 1'b0;
     delete_hit      = 1'b0;
+    dec_chain_d     = 1'b0;
     if (cmp_err_q) begin
       dec_code_d = RC_UNCORRECTABLE;
     end else if (ctrl_em_delete) begin
@@ -601,11 +767,13 @@ module kc_upd_em
       end else begin
         dec_code_d = RC_TABLE_FULL;
       end
+      dec_chain_d = !found && !fit_valid && (bound_q != '0);
     end
 
     dec_stash_del_d = delete_hit && !bucket_hit;
     dec_stash_add_d = place && !fit_valid;
     dec_add_lane_d  = fit_lane;
+    dec_move_from_d = fit_move_from;
     dec_add_slot_d  = '0;
     for (int s = EM_SLOTS - 1; s >= 0; s--) begin
       if (fit_mask[s]) begin
@@ -617,6 +785,7 @@ module kc_upd_em
       dec_del_mask_d[l] = (delete_hit && bucket_hit && (hit_lane == LANE_IDX_W'(l))) ?
           first_entry(cmp_hit_q[l], ctrl_em_wide) : '0;
       dec_add_mask_d[l] = (place && fit_valid && (fit_lane == LANE_IDX_W'(l))) ? fit_mask : '0;
+      dec_move_to_d[l] = (place && fit_valid && (fit_lane == LANE_IDX_W'(l))) ? fit_move_to : '0;
       dec_rows_d = dec_rows_d + PLAN_ROWS_W'(|(dec_del_mask_d[l] | dec_add_mask_d[l]));
     end
   end
@@ -632,11 +801,34 @@ module kc_upd_em
       dec_rows_q      <= '0;
       dec_add_lane_q  <= '0;
       dec_add_slot_q  <= '0;
+      dec_move_from_q <= '0;
+      dec_log_only_q  <= 1'b0;
       for (int l = 0; l < LANES; l++) begin
         dec_del_mask_q[l] <= '0;
         dec_add_mask_q[l] <= '0;
+        dec_move_to_q[l]  <= '0;
+      end
+    end else if (ch_end_go) begin
+      // chain outcome: the new key is already written, or goes to the stash
+      dec_code_q      <= (ch_ok_q || stash_free_s2) ? RC_OK : RC_CHAIN_TOO_LONG;
+      dec_change_q    <= ch_ok_q || stash_free_s2;
+      dec_stash_del_q <= 1'b0;
+      dec_stash_add_q <= !ch_ok_q && stash_free_s2;
+      dec_count_inc_q <= ch_ok_q || stash_free_s2;
+      dec_count_dec_q <= 1'b0;
+      dec_rows_q      <= PLAN_ROWS_W'(ch_ok_q);
+      dec_add_lane_q  <= '0;
+      dec_add_slot_q  <= k_slot_q;
+      dec_log_only_q  <= ch_ok_q;
+      for (int l = 0; l < LANES; l++) begin
+        dec_del_mask_q[l] <= '0;
+        dec_add_mask_q[l] <= '0;
+        dec_move_to_q[l]  <= '0;
       end
     end else if (state_q == EM_DECIDE) begin
+      dec_move_from_q <= dec_move_from_d;
+      dec_move_to_q   <= dec_move_to_d;
+      dec_log_only_q  <= 1'b0;
       dec_code_q      <= dec_code_d;
       dec_change_q    <= dec_change_d;
       dec_stash_del_q <= dec_stash_del_d;
@@ -651,6 +843,252 @@ module kc_upd_em
     end
   end
 
+  // chain decisions
+  assign ch_eval_place = !mv_new_q && fit_valid;
+  assign ch_eval_bound = !ch_eval_place && !mv_new_q && ((path_depth >= bound_q) || !pick_valid);
+  assign ch_eval_pick = !ch_eval_place && !ch_eval_bound && pick_valid;
+  assign pick_take = (state_q == EM_CH_EVAL) && ch_eval_pick;
+  assign path_push = pick_take;
+  assign path_pop = (state_q == EM_RB_WRITE) && ch_wr_done;
+  assign ch_copy_req = ((state_q == EM_CH_COPY) && !ch_final_q) || (state_q == EM_RB_COPY);
+  assign ch_wr_issue = ((state_q == EM_CH_COPY) && (copy_ack || ch_final_q)) ||
+      ((state_q == EM_RB_COPY) && copy_ack) ||
+      ((state_q == EM_RB_READ) && lane_got_q[0] && (path_depth == BOUND_W'(1)));
+  assign ch_wr_done = ((state_q == EM_CH_WRITE) || (state_q == EM_RB_WRITE)) &&
+      lane_wr_wait_q[ch_lane_q] && lane_wdone[ch_lane_q];
+  assign copy_arm = ch_wr_done && !mv_new_q;
+  assign ch_end_go = (state_q == EM_CH_END) && copies_free;
+
+  // placement of a displaced entry, with compaction
+  always_comb begin
+    for (int s = 0; s < EM_SLOTS; s++) begin
+      ch_place_mask[s] = fit_mask[s] || fit_move_to[s];
+      ch_place_data[s] = '0;
+      if (fit_move_to[s]) begin
+        ch_place_data[s] = lane_buf_q[fit_lane][fit_move_from];
+      end else if (fit_mask[s]) begin
+        ch_place_data[s] = entry_slot(
+          mv_key_q,
+          mv_wide_q,
+          mv_static_q,
+          mv_result_q,
+          s[0],
+          ST_VALID,
+          1'b0,
+          lane_bank_q[fit_lane][EM_BANK_IDX_W-1] ? ctrl_em_gen_b : ctrl_em_gen_a
+        );
+      end
+    end
+  end
+
+  // displacement: the mover takes the victim's slot or pair
+  always_comb begin
+    logic [EM_SLOT_IDX_W-1:0] even;
+    even          = {pick_slot[1], 1'b0};
+    ch_disp_slot  = pick_victim.wide ? even : pick_slot;
+    ch_disp_mask  = '0;
+    ch_disp_mover = '0;
+    if (pick_pair) begin
+      ch_disp_mask[even]      = 1'b1;
+      ch_disp_mask[even|2'd1] = 1'b1;
+    end else begin
+      ch_disp_mask[pick_slot] = 1'b1;
+    end
+    if (mv_wide_q) begin
+      ch_disp_mover = ch_disp_mask;
+    end else begin
+      ch_disp_mover[ch_disp_slot] = 1'b1;
+    end
+    for (int s = 0; s < EM_SLOTS; s++) begin
+      ch_disp_data[s] = '0;
+      if (ch_disp_mover[s]) begin
+        ch_disp_data[s] = entry_slot(
+          mv_key_q,
+          mv_wide_q,
+          mv_static_q,
+          mv_result_q,
+          s[0],
+          mv_new_q ? ST_PEND_ADD : ST_VALID,
+          mv_new_q && new_tag,
+          lane_bank_q[pick_lane][EM_BANK_IDX_W-1] ? ctrl_em_gen_b : ctrl_em_gen_a
+        );
+      end
+    end
+  end
+
+  // rollback: the mover goes back to its old place, and the entry there becomes the mover
+  always_comb begin
+    logic [EM_SLOT_IDX_W-1:0] even;
+    even = {path_slot[1], 1'b0};
+    rb_writer_slot = path_pair ? even : path_slot;
+    rb_writer = '0;
+    rb_writer.state = ST_VALID;
+    rb_writer.move_copy = 1'b1;
+    rb_writer.wide = lane_buf_q[0][rb_writer_slot].wide;
+    rb_writer.is_static = lane_buf_q[0][rb_writer_slot].is_static;
+    rb_writer.result = lane_buf_q[0][rb_writer_slot].result;
+    rb_writer.key       = lane_buf_q[0][rb_writer_slot].wide ?
+        {lane_buf_q[0][even].key, lane_buf_q[0][even|2'd1].key} :
+        {{(EM_KEY_WIDE_W - EM_KEY_NARROW_W) {1'b0}}, lane_buf_q[0][rb_writer_slot].key};
+    rb_mask = '0;
+    if (path_pair) begin
+      rb_mask[even]      = 1'b1;
+      rb_mask[even|2'd1] = 1'b1;
+    end else begin
+      rb_mask[path_slot] = 1'b1;
+    end
+    for (int s = 0; s < EM_SLOTS; s++) begin
+      rb_data[s] = '0;
+      if (rb_mask[s] && (mv_wide_q || (EM_SLOT_IDX_W'(s) == path_slot))) begin
+        rb_data[s] = entry_slot(
+          mv_key_q,
+          mv_wide_q,
+          mv_static_q,
+          mv_result_q,
+          s[0],
+          ST_VALID,
+          1'b0,
+          path_bank[EM_BANK_IDX_W-1] ? ctrl_em_gen_b : ctrl_em_gen_a
+        );
+      end
+    end
+  end
+
+  // chain write registers
+  always_ff @(posedge clk) begin
+    if ((state_q == EM_CH_EVAL) && ch_eval_place) begin
+      ch_lane_q  <= fit_lane;
+      ch_wmask_q <= ch_place_mask;
+      ch_wdata_q <= ch_place_data;
+    end else if (pick_take) begin
+      ch_lane_q       <= pick_lane;
+      ch_wmask_q      <= ch_disp_mask;
+      ch_wdata_q      <= ch_disp_data;
+      ch_victim_q     <= pick_victim;
+      ch_mover_slot_q <= mv_wide_q ? {pick_slot[1], 1'b0} : ch_disp_slot;
+    end else if (state_q == EM_RB_ISSUE) begin
+      ch_lane_q <= '0;
+    end else if ((state_q == EM_RB_READ) && lane_got_q[0]) begin
+      ch_wmask_q  <= rb_mask;
+      ch_wdata_q  <= rb_data;
+      ch_victim_q <= rb_writer;
+    end
+    if (ch_copy_req && copy_ack) begin
+      ch_victim_idx_q <= copy_idx;
+    end
+  end
+
+  // chain state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mv_new_q       <= 1'b0;
+      mv_copy_idx_q  <= '0;
+      origin_valid_q <= 1'b0;
+      origin_bank_q  <= '0;
+      origin_row_q   <= '0;
+      bound_q        <= '0;
+      ch_active_q    <= 1'b0;
+      ch_ok_q        <= 1'b0;
+      ch_final_q     <= 1'b0;
+      k_bank_q       <= '0;
+      k_row_q        <= '0;
+      k_slot_q       <= '0;
+    end else begin
+      if ((state_q == EM_IDLE) && ctrl_em_start) begin
+        mv_new_q <= 1'b1;
+        origin_valid_q <= 1'b0;
+        bound_q        <= (ctrl_em_bound > 7'(CUCKOO_BOUND_MAX)) ? BOUND_W'(CUCKOO_BOUND_MAX) :
+            BOUND_W'(ctrl_em_bound);
+        ch_ok_q <= 1'b0;
+        ch_final_q <= 1'b0;
+      end
+      if ((state_q == EM_DECIDE) && dec_chain_d) begin
+        ch_active_q <= 1'b1;
+      end else if (ch_end_go) begin
+        ch_active_q <= 1'b0;
+      end
+      if (state_q == EM_CH_EVAL) begin
+        ch_final_q <= ch_eval_place;
+      end
+      if (ch_wr_done && (state_q == EM_CH_WRITE)) begin
+        if (ch_final_q) begin
+          ch_ok_q <= 1'b1;
+        end else begin
+          if (mv_new_q) begin
+            k_bank_q <= lane_bank_q[ch_lane_q];
+            k_row_q  <= lane_row_q[ch_lane_q];
+            k_slot_q <= ch_mover_slot_q;
+          end
+          mv_new_q       <= 1'b0;
+          mv_copy_idx_q  <= ch_victim_idx_q;
+          origin_valid_q <= 1'b1;
+          origin_bank_q  <= lane_bank_q[ch_lane_q];
+          origin_row_q   <= lane_row_q[ch_lane_q];
+        end
+      end
+      if (path_pop && (path_depth != BOUND_W'(1))) begin
+        mv_copy_idx_q <= ch_victim_idx_q;
+      end
+    end
+  end
+
+  // mover entry
+  always_ff @(posedge clk) begin
+    if ((state_q == EM_IDLE) && ctrl_em_start) begin
+      mv_key_q    <= ctrl_em_key;
+      mv_wide_q   <= ctrl_em_wide;
+      mv_static_q <= ctrl_em_static;
+      mv_result_q <= ctrl_em_result;
+    end else if ((ch_wr_done && (state_q == EM_CH_WRITE) && !ch_final_q) ||
+                 (path_pop && (path_depth != BOUND_W'(1)))) begin
+      mv_key_q    <= ch_victim_q.key;
+      mv_wide_q   <= ch_victim_q.wide;
+      mv_static_q <= ch_victim_q.is_static;
+      mv_result_q <= ch_victim_q.result;
+    end
+  end
+
+  kc_upd_cuckoo u_cuckoo (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .em_cuckoo_lane_bank   (lane_bank_q),
+      .em_cuckoo_lane_row    (lane_buf_q),
+      .em_cuckoo_lane_err    (lane_err_q),
+      .em_cuckoo_mover_wide  (mv_wide_q),
+      .em_cuckoo_origin_valid(origin_valid_q),
+      .em_cuckoo_origin_bank (origin_bank_q),
+      .em_cuckoo_origin_row  (origin_row_q),
+      .em_cuckoo_lane_addr   (lane_row_q),
+      .cuckoo_em_pick_valid  (pick_valid),
+      .cuckoo_em_pick_lane   (pick_lane),
+      .cuckoo_em_pick_slot   (pick_slot),
+      .cuckoo_em_pick_pair   (pick_pair),
+      .cuckoo_em_pick_victim (pick_victim),
+      .em_cuckoo_pick_take   (pick_take),
+      .em_cuckoo_path_clear  ((state_q == EM_IDLE) && ctrl_em_start),
+      .em_cuckoo_path_push   (path_push),
+      .em_cuckoo_path_bank   (lane_bank_q[pick_lane]),
+      .em_cuckoo_path_row    (lane_row_q[pick_lane]),
+      .em_cuckoo_path_slot   (ch_disp_slot),
+      .em_cuckoo_path_pair   (pick_pair),
+      .em_cuckoo_path_pop    (path_pop),
+      .cuckoo_em_path_bank   (path_bank),
+      .cuckoo_em_path_row    (path_row),
+      .cuckoo_em_path_slot   (path_slot),
+      .cuckoo_em_path_pair   (path_pair),
+      .cuckoo_em_path_depth  (path_depth),
+      .em_cuckoo_copy_req    (ch_copy_req),
+      .em_cuckoo_copy_entry  (ch_victim_q),
+      .cuckoo_em_copy_ack    (copy_ack),
+      .cuckoo_em_copy_idx    (copy_idx),
+      .em_cuckoo_copy_arm    (copy_arm),
+      .em_cuckoo_copy_arm_idx(mv_copy_idx_q),
+      .cuckoo_em_copies_free (copies_free),
+      .cuckoo_stash_we       (cuckoo_stash_we),
+      .cuckoo_stash_idx      (cuckoo_stash_idx),
+      .cuckoo_stash_entry    (cuckoo_stash_entry)
+  );
+
   // plan to control
   assign em_ctrl_plan_valid     = (state_q == EM_PLAN);
   assign em_ctrl_plan_code      = dec_code_q;
@@ -664,7 +1102,7 @@ module kc_upd_em
     if (!rst_n) begin
       apply_stash_del_q <= 1'b0;
       apply_stash_add_q <= 1'b0;
-    end else if (apply_start || upd_stash_we) begin
+    end else if (apply_start || apply_stash_we) begin
       apply_stash_del_q <= apply_start && dec_stash_del_q;
       apply_stash_add_q <= apply_start ? dec_stash_add_q : (apply_stash_add_q && apply_stash_del_q);
     end
@@ -679,15 +1117,20 @@ module kc_upd_em
     stash_new_entry.result    = ctrl_em_result;
     stash_new_entry.key       = ctrl_em_key;
 
-    upd_stash_we              = apply_stash_del_q || apply_stash_add_q;
-    upd_stash_idx             = apply_stash_del_q ? stash_hit_idx_s2 : stash_free_idx_s2;
-    upd_stash_entry           = stash_new_entry;
+    apply_stash_we            = apply_stash_del_q || apply_stash_add_q;
+    apply_stash_idx           = apply_stash_del_q ? stash_hit_idx_s2 : stash_free_idx_s2;
+    apply_stash_entry         = stash_new_entry;
     if (apply_stash_del_q) begin
-      upd_stash_entry       = stash_old_s3;
-      upd_stash_entry.state = ST_PEND_DEL;
-      upd_stash_entry.tag   = new_tag;
+      apply_stash_entry       = stash_old_s3;
+      apply_stash_entry.state = ST_PEND_DEL;
+      apply_stash_entry.tag   = new_tag;
     end
   end
+
+  // move copies and command writes never overlap
+  assign upd_stash_we    = apply_stash_we || cuckoo_stash_we;
+  assign upd_stash_idx   = cuckoo_stash_we ? cuckoo_stash_idx : apply_stash_idx;
+  assign upd_stash_entry = cuckoo_stash_we ? cuckoo_stash_entry : apply_stash_entry;
 
   // hit and age clear of the new location
   always_ff @(posedge clk or negedge rst_n) begin
@@ -696,13 +1139,14 @@ module kc_upd_em
       clr_wide_q  <= 1'b0;
       clr_loc_q   <= '0;
     end else if (apply_start || clr_valid_q) begin
-      clr_valid_q         <= apply_start && (dec_stash_add_q || (|dec_add_mask_q[dec_add_lane_q]));
-      clr_wide_q          <= ctrl_em_wide;
-      clr_loc_q.valid     <= apply_start;
-      clr_loc_q.stash     <= dec_stash_add_q;
-      clr_loc_q.bank      <= dec_stash_add_q ? '0 : lane_bank_q[dec_add_lane_q];
-      clr_loc_q.row       <= dec_stash_add_q ? '0 : lane_row_q[dec_add_lane_q];
-      clr_loc_q.slot      <= dec_stash_add_q ? '0 : dec_add_slot_q;
+      clr_valid_q         <= apply_start && (dec_stash_add_q || dec_log_only_q ||
+                                             (|dec_add_mask_q[dec_add_lane_q]));
+      clr_wide_q <= ctrl_em_wide;
+      clr_loc_q.valid <= apply_start;
+      clr_loc_q.stash <= dec_stash_add_q;
+      clr_loc_q.bank <= dec_stash_add_q ? '0 : lane_bank_q[dec_add_lane_q];
+      clr_loc_q.row <= dec_stash_add_q ? '0 : lane_row_q[dec_add_lane_q];
+      clr_loc_q.slot <= dec_stash_add_q ? '0 : dec_add_slot_q;
       clr_loc_q.stash_idx <= dec_stash_add_q ? stash_free_idx_s2 : '0;
     end
   end

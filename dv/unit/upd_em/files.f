@@ -1,5 +1,6 @@
 --top-module kc_upd_em_tb
 rtl/common/kc_pkg.sv
+rtl/upd/kc_upd_cuckoo.sv
 rtl/upd/kc_upd_em.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/chk/kc_upd_ctrl_chk.sv

@@ -37,6 +37,7 @@ module kc_upd_em_tb;
   logic            [                      EPOCH_W-1:0] epoch;
   logic            [                              1:0] seed_we;
   logic            [                       SEED_W-1:0] seed_wdata;
+  logic            [                              6:0] cuckoo_bound;
   logic            [                       SEED_W-1:0] seed_a;
   logic            [                       SEED_W-1:0] seed_b;
   logic                                                gen_a;
@@ -109,6 +110,12 @@ module kc_upd_em_tb;
   int unsigned                                         seen_same_row;
   int unsigned                                         seen_identical;
   int unsigned                                         seen_other_lane;
+  int unsigned                                         seen_chain;
+  int unsigned                                         seen_chain_moves;
+  int unsigned                                         seen_rollback;
+  int unsigned                                         seen_compact;
+  int unsigned                                         seen_too_long;
+  int unsigned                                         move_checks;
   bit                                                  seen_bad           [string];
   bit                                                  inactive_ok;
   bit                                                  stream_ok;
@@ -144,6 +151,7 @@ module kc_upd_em_tb;
       .upd_all_epoch         (epoch),
       .host_upd_seed_we      (seed_we),
       .host_upd_seed_wdata   (seed_wdata),
+      .host_upd_cuckoo_bound (cuckoo_bound),
       .upd_all_seed_a        (seed_a),
       .upd_all_seed_b        (seed_b),
       .upd_em_gen_a          (gen_a),
@@ -310,6 +318,65 @@ module kc_upd_em_tb;
     end
   endfunction
 
+  // lookup of any key, in its four buckets and the stash
+  function automatic void lookup_key(logic [EM_KEY_WIDE_W-1:0] key, bit wide, logic parity,
+                                     output int hits, output bit value_ok, input tb_value_t want);
+    logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+    logic [EM_ROW_W-1:0] row[EM_CAND];
+    hits = 0;
+    value_ok = 1'b1;
+    model.cands(key, wide, bank, row);
+    for (int c = 0; c < EM_CAND; c++) begin
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        kc_em_slot_t x;
+        kc_em_slot_t y;
+        bit usable_x;
+        bit usable_y;
+        x = u_mem.slots[bank[c]][row[c]][s];
+        usable_x = !u_mem.poison[bank[c]][row[c]][s] && tb_visible(x.state, x.tag, parity) &&
+            !x.gen;
+        if (!wide && usable_x && !x.wide && (x.key == key[71:0])) begin
+          hits++;
+          value_ok = value_ok && (x.result == want.result) && (x.is_static == want.is_static);
+        end
+        if (wide && ((s % 2) == 0)) begin
+          y = u_mem.slots[bank[c]][row[c]][s+1];
+          usable_y = !u_mem.poison[bank[c]][row[c]][s+1] && tb_visible(y.state, y.tag, parity) &&
+              !y.gen;
+          if (usable_x && usable_y && x.wide && !x.upper && y.wide && y.upper &&
+              (x.key == key[143:72]) && (y.key == key[71:0])) begin
+            hits++;
+            value_ok = value_ok && (x.result == want.result) && (x.is_static == want.is_static);
+          end
+        end
+      end
+    end
+    for (int i = 0; i < STASH_N; i++) begin
+      kc_stash_entry_t x;
+      x = u_stash.entries[i];
+      if (tb_visible(x.state, x.tag, parity) && (x.wide == wide) && (x.key == key)) begin
+        hits++;
+        value_ok = value_ok && (x.result == want.result) && (x.is_static == want.is_static);
+      end
+    end
+  endfunction
+
+  // entries moved by a chain stay findable with their value in every cycle
+  function automatic void observe_moved(tb_expect e);
+    for (int i = 0; i < e.moved_key.size(); i++) begin
+      int hits;
+      bit value_ok;
+      lookup_key(e.moved_key[i][EM_KEY_WIDE_W-1:0], e.moved_key[i][EM_KEY_WIDE_W], epoch[0], hits,
+                 value_ok, e.moved_value[i]);
+      move_checks++;
+      if (!e.observe_failed && ((hits == 0) || !value_ok)) begin
+        e.observe_failed = 1'b1;
+        $display("OBSERVE [cycle %0d] moved key %h: %0d hits, value ok %0d", cycle, e.moved_key[i],
+                 hits, value_ok);
+      end
+    end
+  endfunction
+
   // every epoch still in the pipe must see exactly its own table
   function automatic void observe(tb_expect e);
     bit seen_before;
@@ -385,7 +452,7 @@ module kc_upd_em_tb;
         ));
     check(em_count == 16'(e.em_count), $sformatf("em_count %0d, expected %0d", em_count, e.em_count
           ));
-    if (e.observe) begin
+    if (e.observe || (e.moved_key.size() > 0)) begin
       check(!e.observe_failed, $sformatf("lookup view of %s key %h", e.cmd.label, e.cmd.key));
     end
 
@@ -397,12 +464,12 @@ module kc_upd_em_tb;
     stash_write_mark  = u_stash.write_count;
     stash_settle_mark = u_stash.settle_count;
     if (!e.skip_phys) begin
-      check(mem_writes == (e.commit ? 2 * e.rows : 0), $sformatf(
+      check(mem_writes == e.row_writes, $sformatf(
             "%s cookie %h: %0d row writes, expected %0d",
             e.cmd.label,
             e.cmd.cookie,
             mem_writes,
-            e.commit ? 2 * e.rows : 0
+            e.row_writes
             ));
     end
     check((stash_writes == e.stash_writes) && (stash_settles == (e.commit ? 1 : 0)), $sformatf(
@@ -491,6 +558,7 @@ module kc_upd_em_tb;
       rcpt_space_prev = rcpt_space;
       if (clr_valid) clear_q.push_back('{loc: clr_loc, wide: clr_wide});
       if ((exp_q.size() > 0) && exp_q[0].observe && exp_q[0].has_cands) observe(exp_q[0]);
+      if ((exp_q.size() > 0) && (exp_q[0].moved_key.size() > 0)) observe_moved(exp_q[0]);
       if (rcpt_valid && rcpt_ready) check_receipt();
     end
   end
@@ -524,6 +592,11 @@ module kc_upd_em_tb;
     end
     if (!e.commit && (e.code == RC_OK)) seen_identical++;
     if (e.commit && e.placed && !e.new_in_stash && (e.new_lane > 0)) seen_other_lane++;
+    if (e.chain && !e.rolled_back && e.commit) seen_chain++;
+    if (e.chain && !e.rolled_back && (e.displaced > 1)) seen_chain_moves++;
+    if (e.rolled_back) seen_rollback++;
+    if (e.compact && e.commit) seen_compact++;
+    if (e.code == RC_CHAIN_TOO_LONG) seen_too_long++;
     return e;
   endfunction
 
@@ -762,10 +835,11 @@ module kc_upd_em_tb;
     tb_cmd    c;
     tb_expect e;
     int       hold;
-    rst_n      = 1'b0;
-    init_done  = 1'b0;
-    seed_we    = '0;
-    seed_wdata = '0;
+    rst_n        = 1'b0;
+    init_done    = 1'b0;
+    cuckoo_bound = 7'(model.bound);
+    seed_we      = '0;
+    seed_wdata   = '0;
     wait_cycles(4);
     rst_n = 1'b1;
 
@@ -979,6 +1053,140 @@ module kc_upd_em_tb;
     wait_idle();
   endtask
 
+  task automatic set_bound(int bound);
+    model.bound  = bound;
+    cuckoo_bound = 7'(bound);
+    wait_cycles(1);
+  endtask
+
+  // a full row of fillers, each pair wide or two narrow ones
+  function automatic void fill_row_mixed(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r);
+    for (int p = 0; p < EM_SLOTS; p += 2) begin
+      if ((model.slot[b][r][p].state != ST_EMPTY) || (model.slot[b][r][p+1].state != ST_EMPTY)) begin
+        for (int s = p; s < p + 2; s++) begin
+          if (model.slot[b][r][s].state == ST_EMPTY) bd_slot(b, r, s, filler_slot());
+        end
+      end else if (stim_rng.chance(50)) begin
+        logic [EM_KEY_WIDE_W-1:0] k;
+        k = stim_rng.key(1'b1);
+        k[143:136] = FILLER_TOP;
+        bd_pair(b, r, p, k, 1'b0);
+      end else begin
+        bd_slot(b, r, p, filler_slot());
+        bd_slot(b, r, p + 1, filler_slot());
+      end
+    end
+  endfunction
+
+  // every entry of a row, with its key
+  function automatic void row_keys(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r,
+                                   ref tb_key_t keys[$]);
+    for (int s = 0; s < EM_SLOTS; s++) begin
+      kc_em_slot_t x;
+      x = model.slot[b][r][s];
+      if (x.state != ST_VALID) continue;
+      if (!x.wide) keys.push_back({1'b0, 72'(0), x.key});
+      else if (!x.upper) keys.push_back({1'b1, x.key, model.slot[b][r][s+1].key});
+    end
+  endfunction
+
+  // chains that succeed, chains that reach the bound, and the stash behind them
+  task automatic phase_chain();
+    logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+    logic [EM_ROW_W-1:0] row[EM_CAND];
+    logic [EM_KEY_WIDE_W-1:0] key;
+    tb_expect e;
+    int ok_chains;
+
+    wait_idle();
+    ok_chains = 0;
+    for (int n = 0; n < 40; n++) begin
+      bit wide;
+      wide = n[0];
+      key  = fresh_key(wide);
+      model.cands(key, wide, bank, row);
+      for (int c = 0; c < EM_CAND; c++) fill_row_mixed(bank[c], row[c]);
+      run_and_wait(em_cmd(OP_EM_INSERT, wide, key, random_value()), e);
+      check(e.code == RC_OK, "forced chain: insert done");
+      if (e.chain && !e.rolled_back) ok_chains++;
+    end
+    check(ok_chains >= 20, $sformatf("forced chains: %0d ended in a bucket", ok_chains));
+    full_check("after forced chains");
+
+    // bound 1 with the rows of every first victim full: rollback, then the stash
+    for (int n = 0; n < 12; n++) begin
+      bit wide;
+      tb_key_t victims[$];
+      wide = n[0];
+      set_bound(((n >= 8) && (n < 11)) ? 2 : 1);
+      key = fresh_key(wide);
+      model.cands(key, wide, bank, row);
+      for (int c = 0; c < EM_CAND; c++) fill_row_mixed(bank[c], row[c]);
+      for (int c = 0; c < EM_CAND; c++) row_keys(bank[c], row[c], victims);
+      foreach (victims[v]) begin
+        logic [EM_BANK_IDX_W-1:0] vb[EM_CAND];
+        logic [EM_ROW_W-1:0] vr[EM_CAND];
+        model.cands(victims[v][EM_KEY_WIDE_W-1:0], victims[v][EM_KEY_WIDE_W], vb, vr);
+        for (int c = 0; c < EM_CAND; c++) fill_row_mixed(vb[c], vr[c]);
+      end
+      if (n == 11) begin
+        for (int i = 0; i < STASH_OVERFLOW_N; i++) begin
+          if (model.stash[i].state == ST_EMPTY) bd_stash(i, filler_stash());
+        end
+      end
+      run_and_wait(em_cmd(OP_EM_INSERT, wide, key, random_value()), e);
+      if (n == 11) begin
+        check((e.code == RC_CHAIN_TOO_LONG) && e.rolled_back,
+              "bound reached, stash full: chain too long");
+      end else if (n < 8) begin
+        check((e.code == RC_OK) && e.rolled_back && e.new_in_stash,
+              "bound 1 reached: rolled back into the stash");
+      end else begin
+        check(e.code == RC_OK, "bound 2: insert done");
+      end
+    end
+    for (int i = 0; i < STASH_N; i++) begin
+      if ((model.stash[i].state == ST_VALID) && model.filler.exists(
+              {model.stash[i].wide, model.stash[i].key}
+          )) begin
+        bd_stash(i, '0);
+      end
+    end
+    set_bound(CUCKOO_BOUND_MAX);
+    full_check("after bound reached");
+  endtask
+
+  // random keys until the first failed insert, then the load factor
+  task automatic phase_fill(int mix);
+    tb_expect e;
+    int used;
+    int inserted;
+    int stashed;
+    real load;
+    string name;
+    name = (mix == 0) ? "72-bit" : (mix == 1) ? "144-bit" : "mixed";
+    inserted = 0;
+    do begin
+      bit wide;
+      wide = (mix == 1) || ((mix == 2) && stim_rng.chance(50));
+      e = issue(em_cmd(OP_EM_INSERT, wide, fresh_key(wide), random_value()));
+      e.observe = 1'b0;
+      if (e.code == RC_OK) inserted++;
+      throttle(2);
+    end while (e.code == RC_OK);
+    wait_idle();
+    used = 0;
+    foreach (model.slot[b, r, s]) used += int'(model.slot[b][r][s].state != ST_EMPTY);
+    load = real'(used) / real'(EM_BANKS * EM_ROWS * EM_SLOTS);
+    stashed = 0;
+    foreach (model.stash[i]) stashed += int'(model.stash[i].state != ST_EMPTY);
+    $display(
+        "fill %s: first failure code %0d after %0d inserts, %0d slots used, load factor %0.4f, %0d in the stash",
+        name, e.code, inserted, used, load, stashed);
+    check(load >= 0.90, $sformatf("fill %s: load factor %0.4f at the first failure", name, load));
+    full_check("after fill");
+  endtask
+
   // fills candidate rows and the stash to reach overflow and table full
   task automatic phase_full();
     logic [EM_KEY_WIDE_W-1:0] key_one;
@@ -1036,7 +1244,7 @@ module kc_upd_em_tb;
     end
     check(pattern_ok, "move reserve stays empty");
 
-    // no aligned pair anywhere, so a wide key overflows into the entry just freed
+    // one free slot per row and no chain, so a wide key overflows into the entry just freed
     do begin
       key_wide = fresh_key(1'b1);
       model.cands(key_wide, 1'b1, bank, row);
@@ -1055,7 +1263,9 @@ module kc_upd_em_tb;
       end
     end while (!pattern_ok);
     for (int c = 0; c < EM_CAND; c++) begin
-      for (int s = 1; s < 3; s++) bd_slot(bank[c], row[c], s, '0);
+      bd_slot(bank[c], row[c], 1, '0);
+      if (model.slot[bank[c]][row[c]][2].state == ST_EMPTY)
+        bd_slot(bank[c], row[c], 2, filler_slot());
       for (int s = 0; s < EM_SLOTS; s += 3) begin
         if (model.slot[bank[c]][row[c]][s].state == ST_EMPTY)
           bd_slot(bank[c], row[c], s, filler_slot());
@@ -1307,6 +1517,12 @@ module kc_upd_em_tb;
     seen_same_row = 0;
     seen_identical = 0;
     seen_other_lane = 0;
+    seen_chain = 0;
+    seen_chain_moves = 0;
+    seen_rollback = 0;
+    seen_compact = 0;
+    seen_too_long = 0;
+    move_checks = 0;
     stream_ok = 1'b1;
     rcpt_valid_prev = 1'b0;
     rcpt_ready_prev = 1'b0;
@@ -1331,6 +1547,16 @@ module kc_upd_em_tb;
     check(tb_crc32c(144'h31_3233_3435_3637_3839, 1'b0) == 32'he306_9283, "crc-32c check value");
 
     phase_reset();
+    if ($test$plusargs("fill")) begin
+      int mix;
+      void'($value$plusargs("fill=%d", mix));
+      valid_percent = 100;
+      ready_percent = 100;
+      space_zero_percent = 0;
+      grant_percent = 100;
+      phase_fill(mix);
+      finish_run();
+    end
     phase_seeds();
     phase_prefill();
     full_check("after prefill");
@@ -1359,7 +1585,10 @@ module kc_upd_em_tb;
     space_zero_percent = 10;
     grant_percent = 60;
     phase_near_miss();
+    set_bound(0);
     phase_full();
+    set_bound(CUCKOO_BOUND_MAX);
+    phase_chain();
     phase_poison();
     phase_poison_in_flight();
 
@@ -1373,6 +1602,21 @@ module kc_upd_em_tb;
             "%0d receipt events for code %0d, expected %0d", code_events[c], c, code_expected[c]));
     end
     check(inactive_ok, "abort, rehash and generation outputs stay inactive");
+    check(
+        (seen_chain >= 30) && (seen_chain_moves >= 3) && (seen_rollback >= 6) &&
+              (seen_compact >= 5) && (seen_too_long >= 1) && (move_checks >= 300),
+        $sformatf(
+        "chain counts: chains %0d, longer chains %0d, rollbacks %0d, compactions %0d, too long %0d, move checks %0d",
+        seen_chain,
+        seen_chain_moves,
+        seen_rollback,
+        seen_compact,
+        seen_too_long,
+        move_checks
+        ));
+    $display(
+        "chains %0d, longer chains %0d, rollbacks %0d, compactions %0d, too long %0d, move checks %0d",
+        seen_chain, seen_chain_moves, seen_rollback, seen_compact, seen_too_long, move_checks);
     check(stream_ok, "receipt stream rules");
     check(received == issued, $sformatf("%0d receipts for %0d commands", received, issued));
     // the stimulus must keep reaching every case it is meant to cover

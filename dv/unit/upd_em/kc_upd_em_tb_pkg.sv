@@ -175,7 +175,23 @@ package kc_upd_em_tb_pkg;
     int                                  new_stash_idx;
     kc_em_slot_t                         rows_after     [EM_CAND] [EM_SLOTS];
     kc_stash_entry_t                     stash_after    [STASH_N];
+    // cuckoo chain
+    bit                                  chain;
+    bit                                  compact;
+    bit                                  rolled_back;
+    int                                  displaced;
+    int                                  row_writes;
+    tb_key_t                             moved_key      [      $];
+    tb_value_t                           moved_value    [      $];
   endclass
+
+  // one slot write of a chain, for the rollback
+  typedef struct {
+    int          bank;
+    int          row;
+    int          slot;
+    kc_em_slot_t old;
+  } tb_undo_t;
 
   class tb_model;
     kc_em_slot_t                   slot      [EM_BANKS] [EM_ROWS][EM_SLOTS];
@@ -189,6 +205,8 @@ package kc_upd_em_tb_pkg;
     logic            [       31:0] seed_a;
     logic            [       31:0] seed_b;
     int                            errors;
+    logic            [       15:0] lfsr;
+    int                            bound;
 
     function new(int depth);
       log_depth = depth;
@@ -197,6 +215,8 @@ package kc_upd_em_tb_pkg;
       seed_a    = EM_SEED_A_RESET;
       seed_b    = EM_SEED_B_RESET;
       errors    = 0;
+      lfsr      = 16'hace1;
+      bound     = CUCKOO_BOUND_MAX;
       foreach (slot[b, r, s]) begin
         slot[b][r][s]   = '0;
         poison[b][r][s] = 1'b0;
@@ -247,6 +267,211 @@ package kc_upd_em_tb_pkg;
     function bit slot_match(kc_em_slot_t s, logic [EM_KEY_WIDE_W-1:0] key, bit wide, bit upper);
       return (s.state == ST_VALID) && !s.gen && (s.wide == wide) && (s.upper == upper) &&
           (s.key == ((wide && !upper) ? key[143:72] : key[71:0]));
+    endfunction
+
+    function bit is_free(int b, int r, int s);
+      return (slot[b][r][s].state == ST_EMPTY) && !poison[b][r][s];
+    endfunction
+
+    function bit is_valid(int b, int r, int s);
+      return (slot[b][r][s].state == ST_VALID) && !poison[b][r][s];
+    endfunction
+
+    // placement rule with compaction; pos is the slot or pair start, compact moves 2/3 into 0/1
+    function int fit(logic [EM_BANK_IDX_W-1:0] bank[EM_CAND], logic [EM_ROW_W-1:0] row[EM_CAND],
+                     bit wide, output int pos, output bit compact);
+      int best;
+      int best_free;
+      best = -1;
+      best_free = -1;
+      pos = 0;
+      compact = 1'b0;
+      for (int c = 0; c < EM_CAND; c++) begin
+        int free;
+        bit f    [EM_SLOTS];
+        bit pair;
+        bit comp;
+        bit room;
+        int from;
+        free = 0;
+        for (int s = 0; s < EM_SLOTS; s++) begin
+          f[s] = is_free(bank[c], row[c], s);
+          free += int'(f[s]);
+        end
+        pair = (f[0] && f[1]) || (f[2] && f[3]);
+        from = f[2] ? 3 : 2;
+        comp = (free >= 2) && !pair && is_valid(bank[c], row[c], from) &&
+            !slot[bank[c]][row[c]][from].wide;
+        room = wide ? (pair || comp) : (free > 0);
+        if (room && (free > best_free)) begin
+          best = c;
+          best_free = free;
+          compact = wide && !pair;
+          if (wide) pos = (f[0] && f[1]) ? 0 : 2;
+          else pos = f[0] ? 0 : f[1] ? 1 : f[2] ? 2 : 3;
+        end
+      end
+      return best;
+    endfunction
+
+    function void put(int b, int r, int pos, bit compact, logic [EM_KEY_WIDE_W-1:0] key, bit wide,
+                      tb_value_t value, kc_state_e state, logic tag, ref tb_undo_t undo[$]);
+      if (compact) begin
+        int from;
+        int to;
+        from = is_free(b, r, 2) ? 3 : 2;
+        to   = is_free(b, r, 0) ? 0 : 1;
+        set(b, r, to, slot[b][r][from], undo);
+      end
+      if (wide) begin
+        set(b, r, pos, make_slot(key, 1'b1, 1'b0, value), undo);
+        set(b, r, pos + 1, make_slot(key, 1'b1, 1'b1, value), undo);
+        slot[b][r][pos].state = state;
+        slot[b][r][pos+1].state = state;
+        slot[b][r][pos].tag = tag;
+        slot[b][r][pos+1].tag = tag;
+      end else begin
+        set(b, r, pos, make_slot(key, 1'b0, 1'b0, value), undo);
+        slot[b][r][pos].state = state;
+        slot[b][r][pos].tag   = tag;
+      end
+    endfunction
+
+    function void set(int b, int r, int s, kc_em_slot_t value, ref tb_undo_t undo[$]);
+      undo.push_back('{bank: b, row: r, slot: s, old: slot[b][r][s]});
+      slot[b][r][s] = value;
+    endfunction
+
+    function void step_lfsr();
+      lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+    endfunction
+
+    function bit eligible(int b, int r, int s, bit mover_wide);
+      if (!is_valid(b, r, s)) return 1'b0;
+      if (!mover_wide) return !slot[b][r][s].wide || is_valid(b, r, s ^ 1);
+      return slot[b][r][s].wide ? is_valid(b, r, s ^ 1) : is_free(b, r, s ^ 1);
+    endfunction
+
+    // random-walk cuckoo chain for a new key; returns 1 when the key sits in a bucket
+    function bit chain(tb_expect e, logic [EM_KEY_WIDE_W-1:0] key, bit wide, tb_value_t value);
+      logic      [EM_KEY_WIDE_W-1:0] m_key;
+      bit                            m_wide;
+      tb_value_t                     m_value;
+      bit                            m_new;
+      int                            origin;
+      int                            depth;
+      logic      [EM_BANK_IDX_W-1:0] mb      [EM_CAND];
+      logic      [     EM_ROW_W-1:0] mr      [EM_CAND];
+      tb_undo_t                      undo    [      $];
+      m_key   = key;
+      m_wide  = wide;
+      m_value = value;
+      m_new   = 1'b1;
+      origin  = -1;
+      depth   = 0;
+      e.chain = 1'b1;
+      forever begin
+        int pos;
+        bit compact;
+        int c;
+        int start;
+        int vl;
+        int vs;
+        cands(m_key, m_wide, mb, mr);
+        if (!m_new) begin
+          c = fit(mb, mr, m_wide, pos, compact);
+          if (c >= 0) begin
+            put(mb[c], mr[c], pos, compact, m_key, m_wide, m_value, ST_VALID, 1'b0, undo);
+            e.row_writes++;
+            return 1'b1;
+          end
+          if (depth == bound) break;
+        end
+
+        // victim search
+        start = int'(lfsr[1:0]);
+        if (start == origin) start = start ^ {lfsr[2], 1'b1};
+        vl = -1;
+        vs = -1;
+        for (int k = 0; (k < EM_CAND) && (vl < 0); k++) begin
+          int l;
+          l = (start + k) % EM_CAND;
+          if (l == origin) continue;
+          for (int j = 0; (j < EM_SLOTS) && (vl < 0); j++) begin
+            int s;
+            s = m_wide ? (2 * (int'(lfsr[4]) ^ (j / 2)) + (j % 2)) : ((int'(lfsr[5:4]) + j) % 4);
+            if (eligible(mb[l], mr[l], s, m_wide)) begin
+              vl = l;
+              vs = s;
+            end
+          end
+        end
+        if (vl < 0) begin
+          if (m_new) return 1'b0;
+          break;
+        end
+        step_lfsr();
+
+        // displacement
+        begin
+          int b;
+          int r;
+          kc_em_slot_t v;
+          logic [EM_KEY_WIDE_W-1:0] v_key;
+          tb_value_t v_value;
+          int even;
+          int place;
+          b = mb[vl];
+          r = mr[vl];
+          v = slot[b][r][vs];
+          even = vs & 2;
+          v_key = v.wide ? {slot[b][r][even].key, slot[b][r][even+1].key} : {72'(0), v.key};
+          v_value = '{result: v.result, is_static: v.is_static};
+          if (v.wide) begin
+            set(b, r, even, '0, undo);
+            set(b, r, even + 1, '0, undo);
+          end else begin
+            set(b, r, vs, '0, undo);
+          end
+          place = m_wide ? even : (v.wide ? even : vs);
+          put(b, r, place, 1'b0, m_key, m_wide, m_value, m_new ? ST_PEND_ADD : ST_VALID,
+              m_new ? !epoch[0] : 1'b0, undo);
+          e.row_writes++;
+          e.stash_writes += 2;
+          e.displaced++;
+          if (m_new) begin
+            e.new_lane = vl;
+            e.new_slot = place;
+          end
+          depth++;
+          m_key   = v_key;
+          m_wide  = v.wide;
+          m_value = v_value;
+          m_new   = 1'b0;
+          cands(m_key, m_wide, mb, mr);
+          origin = -1;
+          for (int l = 0; l < EM_CAND; l++) begin
+            if ((mb[l] == b[EM_BANK_IDX_W-1:0]) && (mr[l] == r[EM_ROW_W-1:0])) origin = l;
+          end
+          // backdoor fillers may sit outside their own buckets, where no lookup finds them
+          if (origin >= 0) begin
+            e.moved_key.push_back({v.wide, v_key});
+            e.moved_value.push_back(v_value);
+          end
+        end
+      end
+
+      // rollback, one write per displacement, and a copy of every entry but the new key
+      while (undo.size() > 0) begin
+        tb_undo_t u;
+        u = undo.pop_back();
+        slot[u.bank][u.row][u.slot] = u.old;
+      end
+      e.row_writes += depth;
+      e.stash_writes += 2 * (depth - 1);
+      e.rolled_back = 1'b1;
+      e.new_lane = -1;
+      return 1'b0;
     endfunction
 
     function bit row_poisoned(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r);
@@ -336,39 +561,46 @@ package kc_upd_em_tb_pkg;
           end
         end
       end else if (!(found && (value == e.old_value))) begin
-        // least loaded candidate that can take the entry, ties to the lower candidate
-        best_lane = -1;
-        best_free = -1;
-        best_slot = 0;
-        for (int c = 0; c < EM_CAND; c++) begin
-          int free;
-          bit empty[EM_SLOTS];
-          bit room;
-          int pick;
-          free = 0;
-          for (int s = 0; s < EM_SLOTS; s++) begin
-            empty[s] = slot[e.cand_bank[c]][e.cand_row[c]][s].state == ST_EMPTY;
-            free += int'(empty[s]);
-          end
-          if (cmd.wide) begin
-            room = (empty[0] && empty[1]) || (empty[2] && empty[3]);
-            pick = (empty[0] && empty[1]) ? 0 : 2;
-          end else begin
-            room = free > 0;
-            pick = empty[0] ? 0 : empty[1] ? 1 : empty[2] ? 2 : 3;
-          end
-          if (room && (free > best_free)) begin
-            best_lane = c;
-            best_free = free;
-            best_slot = pick;
-          end
+        begin
+          bit compact;
+          best_lane = fit(e.cand_bank, e.cand_row, cmd.wide, best_slot, compact);
+          e.compact = compact;
         end
         stash_free = -1;
         for (int i = STASH_OVERFLOW_N - 1; i >= 0; i--) begin
           if (stash[i].state == ST_EMPTY) stash_free = i;
         end
 
-        if ((best_lane < 0) && (stash_free < 0)) begin
+        if ((best_lane < 0) && !found && (bound > 0)) begin
+          bit in_bucket;
+          in_bucket = chain(e, cmd.key, cmd.wide, value);
+          if (in_bucket) begin
+            // the new key was written pending in its slot; settle it
+            for (int s = 0; s < (cmd.wide ? 2 : 1); s++) begin
+              slot[e.cand_bank[e.new_lane]][e.cand_row[e.new_lane]][e.new_slot+s].state = ST_VALID;
+              slot[e.cand_bank[e.new_lane]][e.cand_row[e.new_lane]][e.new_slot+s].tag   = 1'b0;
+            end
+            e.rows = 1;
+            e.row_writes += 1;
+            e.placed = 1'b1;
+          end else if (stash_free >= 0) begin
+            e.rows = 0;
+            e.placed = 1'b1;
+            e.new_in_stash = 1'b1;
+            e.new_stash_idx = stash_free;
+            stash[stash_free] = make_stash(cmd.key, cmd.wide, value);
+            e.stash_writes++;
+          end else begin
+            e.code = RC_CHAIN_TOO_LONG;
+          end
+          if (e.placed) begin
+            live[k] = value;
+            em_count++;
+            e.commit      = 1'b1;
+            e.new_present = 1'b1;
+            e.new_value   = value;
+          end
+        end else if ((best_lane < 0) && (stash_free < 0)) begin
           e.code = RC_TABLE_FULL;
         end else begin
           e.rows = ((found && !e.old_in_stash) ? 1 : 0) + ((best_lane >= 0) ? 1 : 0);
@@ -379,17 +611,11 @@ package kc_upd_em_tb_pkg;
             if (found) remove_old(e, cmd.wide);
             e.placed = 1'b1;
             if (best_lane >= 0) begin
+              tb_undo_t undo[$];
               e.new_lane = best_lane;
               e.new_slot = best_slot;
-              if (cmd.wide) begin
-                slot[e.cand_bank[best_lane]][e.cand_row[best_lane]][best_slot] =
-                    make_slot(cmd.key, 1'b1, 1'b0, value);
-                slot[e.cand_bank[best_lane]][e.cand_row[best_lane]][best_slot+1] =
-                    make_slot(cmd.key, 1'b1, 1'b1, value);
-              end else begin
-                slot[e.cand_bank[best_lane]][e.cand_row[best_lane]][best_slot] =
-                    make_slot(cmd.key, 1'b0, 1'b0, value);
-              end
+              put(e.cand_bank[best_lane], e.cand_row[best_lane], best_slot, e.compact, cmd.key,
+                  cmd.wide, value, ST_VALID, 1'b0, undo);
             end else begin
               e.new_in_stash = 1'b1;
               e.new_stash_idx = stash_free;
@@ -421,6 +647,7 @@ package kc_upd_em_tb_pkg;
     endfunction
 
     function void finish(tb_expect e);
+      if (!e.chain) e.row_writes = e.commit ? 2 * e.rows : 0;
       e.epoch_after = epoch;
       e.em_count    = em_count;
       if (e.has_cands) begin
