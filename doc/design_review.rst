@@ -29,7 +29,8 @@ known-issues list carries it.
      - high
      - Each seed gives a row and two banks of its way, four candidate buckets per key. Narrow entries are compacted
        inside a row to free an aligned pair.
-     - Four candidate buckets: ``em_basic``, ``stash_overflow``. Compaction and fill runs not built yet.
+     - ``em_fill_0``, ``em_fill_1``, ``em_fill_2`` (99.7%, 98.4% and 95.9% at the first failure), ``em_basic``,
+       ``stash_overflow``, ``dv/unit/upd_em`` (compaction).
    * - DR-3
      - An insert into a row with an uncorrectable neighbour re-encodes the mis-decoded neighbour with valid check
        bits, so lookups return a clean wrong entry.

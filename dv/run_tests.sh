@@ -24,6 +24,9 @@ export -f run_one
   echo "unit_tmem|$build/unit_tmem/Vtb_tmem +verilator+rand+reset+2 +verilator+seed+1"
   echo "unit_upd_em|$build/unit_upd_em/Vtb_upd_em +verilator+rand+reset+2 +verilator+seed+1"
   echo "unit_upd_em_row1|$build/unit_upd_em_row1/Vtb_upd_em +verilator+rand+reset+2 +verilator+seed+1"
+  for fill in 0 1 2; do
+    echo "em_fill_$fill|$build/unit_upd_em/Vtb_upd_em +verilator+rand+reset+2 +verilator+seed+1 +fill=$fill"
+  done
   grep -v '^\s*#' "$cases/top.list" | awk 'NF==2 {
     printf "%s_s%s|%s/tb/Vkc_alpm +test=%s +seed=%s +verilator+rand+reset+2 +verilator+seed+%s\n", $1, $2, B, $1, $2, $2 }' B="$build"
 } | while IFS='|' read -r name cmd; do printf '%s\0%s\0' "$name" "$cmd"; done |

@@ -52,6 +52,8 @@ lookup, resolver, single-command transactions and the host side. The ALPM and AC
 - Versioning: pending entries with parity tags, commit in one cycle, drain, row-based settle, parallel stash settle,
   no epoch raise for a command that changed nothing.
 - EM insert, modify and delete as single-command transactions, with receipts in order and malformed-command handling.
+- EM inserts compact 72-bit entries inside a row to free a pair, and run a random-walk cuckoo chain of up to
+  `CUCKOO_BOUND` moves, every moving entry protected by a stash copy, rolled back move by move at the bound.
 - AXI4-Lite registers with 64-bit counters read through a snapshot, AXI4-Stream command and receipt queues, irq, and
   the C register header `sw/kc_alpm_regs.h`.
 
@@ -84,6 +86,9 @@ This is the command that CI runs. `make model` runs the Murphi protocol models a
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
 | lookup latency | 22 cycles, constant | at most 24 | `make test` (every top-level test) |
+| EM load factor at the first insert failure, 72-bit keys | 99.7% | at least 90% | `make test` (`em_fill_0`) |
+| EM load factor at the first insert failure, 144-bit keys | 98.4% | at least 90% | `make test` (`em_fill_1`) |
+| EM load factor at the first insert failure, even mix | 95.9% | at least 90% | `make test` (`em_fill_2`) |
 
 ## Known issues
 
@@ -95,8 +100,8 @@ Features not built yet, and what they leave missing:
   `BAD_COMMAND`.
 - Multi-command transactions (`BEGIN`, `COMMIT`, `ABORT`, all-or-nothing) are answered `BAD_COMMAND`; every command
   is its own transaction.
-- Exact match: no cuckoo chains, no in-row compaction and no `REHASH`. An insert whose four buckets are full goes to
-  the stash, so the EM fill target is not reached or measured yet.
+- Exact match: no `REHASH`. The EM fill figures are measured in the update engine's unit testbench, with inserts
+  batched and no lookup traffic, not at the top level.
 - No aging scan and no `AUDIT`. Nothing clears an uncorrectable slot, so a key whose buckets hold one can neither be
   inserted nor deleted until a reset.
 - Hit and age bits are kept but not readable by the host. Profile rows are write-only.
