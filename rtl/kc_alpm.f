@@ -14,7 +14,11 @@ rtl/em/kc_em_stash.sv
 rtl/em/kc_em_lkp.sv
 rtl/em/kc_hitmem.sv
 rtl/resolve/kc_resolve.sv
+rtl/upd/kc_upd_em_pkg.sv
 rtl/upd/kc_upd_cuckoo.sv
+rtl/upd/kc_upd_em_seq.sv
+rtl/upd/kc_upd_em_plan.sv
+rtl/upd/kc_upd_em_lanes.sv
 rtl/upd/kc_upd_em.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/host/kc_host_cmd.sv

@@ -71,13 +71,13 @@ bind kc_upd_em kc_upd_em_chk u_kc_upd_em_chk (
     .upd_hitmem_clr_valid  (upd_hitmem_clr_valid),
     .upd_hitmem_clr_loc    (upd_hitmem_clr_loc),
     .upd_hitmem_clr_wide   (upd_hitmem_clr_wide),
-    .em_idle               (state_q == EM_IDLE),
-    .em_apply              (state_q == EM_APPLY),
-    .em_chain              (ch_active_q),
-    .lane_bank_q           (lane_bank_q),
-    .lane_row_q            (lane_row_q),
-    .lane_rd_pend_q        (lane_rd_pend_q),
-    .lane_rd_wait_q        (lane_rd_wait_q),
-    .lane_wr_pend_q        (lane_wr_pend_q),
-    .lane_wr_wait_q        (lane_wr_wait_q)
+    .em_idle               (seq_all_state == EM_IDLE),
+    .em_apply              (seq_all_state == EM_APPLY),
+    .em_chain              (seq_all_chain_active),
+    .lane_bank_q           (u_lanes.lane_bank_q),
+    .lane_row_q            (u_lanes.lane_row_q),
+    .lane_rd_pend_q        (u_lanes.lane_rd_pend_q),
+    .lane_rd_wait_q        (u_lanes.lane_rd_wait_q),
+    .lane_wr_pend_q        (u_lanes.lane_wr_pend_q),
+    .lane_wr_wait_q        (u_lanes.lane_wr_wait_q)
 );

@@ -1,6 +1,10 @@
 --top-module kc_upd_em_tb
 rtl/common/kc_pkg.sv
+rtl/upd/kc_upd_em_pkg.sv
 rtl/upd/kc_upd_cuckoo.sv
+rtl/upd/kc_upd_em_seq.sv
+rtl/upd/kc_upd_em_plan.sv
+rtl/upd/kc_upd_em_lanes.sv
 rtl/upd/kc_upd_em.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/chk/kc_upd_ctrl_chk.sv
