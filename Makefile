@@ -23,7 +23,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall --assert -f $(RTL_F) -f $(CHK_F) rtl/lint.vlt --top-module $(TOP)
 	slang --top $(TOP) -f $(RTL_F)
 	slang --top $(TOP) -f $(RTL_F) -f $(CHK_F)
-	verible-verilog-format --verify $(shell cat $(RTL_F) $(CHK_F))
+	for f in $$(cat $(RTL_F) $(CHK_F)); do verible-verilog-format --verify $$f || exit 1; done
 	@echo "lint: clean"
 
 # top-level harness
@@ -79,6 +79,8 @@ alpm-policy:
 	mkdir -p $(BUILD)/alpm
 	g++ -O2 -std=c++17 -Wall -Wextra -Werror dv/alpm/alloc_model.cpp -o $(BUILD)/alpm/alloc_model
 	$(BUILD)/alpm/alloc_model
+
+include syn/synth.mk
 
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants $(JOBS)

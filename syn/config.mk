@@ -1,0 +1,39 @@
+export PLATFORM        = asap7
+export DESIGN_NAME     = kc_alpm
+export DESIGN_NICKNAME = kc_alpm
+
+ifndef KC_ROOT
+KC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
+
+export VERILOG_FILES = $(addprefix $(KC_ROOT)/,$(shell cat $(KC_ROOT)/rtl/kc_alpm.f))
+export SDC_FILE      = $(KC_ROOT)/syn/kc_alpm.sdc
+
+# synthesis
+# KC_ASAP7_MACROS maps the ram wrappers onto the macros below. SYNTHESIS cannot select them, because
+# read_slang defines it for every read, make elab included, which has no macro views.
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_DEFINES    = -D KC_ASAP7_MACROS
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# Two flop arrays exceed the default limit of 4,096 bits: the stash keys (64 x 144), which are
+# compared all at once, and the command queue (64 x 65). The limit is set to the larger of them.
+export SYNTH_MEMORY_MAX_BITS = 9216
+
+# every macro shape the ram wrappers can pick
+KC_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 \
+            fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(KC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(KC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# layout
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
