@@ -18,40 +18,15 @@ module kc_em_hash
     output kc_em_bucket_t              hash_bucket   [SEED_N]
 );
 
-  typedef logic [HASH_W-1:0][EM_KEY_WIDE_W-1:0] crc_matrix_t;
-
-  // the CRC of a fixed-length key is affine in the key bits, so each output bit is the parity of a constant key mask.
-  // the masks come from the package function at elaboration and keep every output a balanced xor tree.
-  function automatic crc_matrix_t crc_matrix(input logic wide);
-    crc_matrix_t              matrix;
-    logic        [HASH_W-1:0] offset;
-    logic        [HASH_W-1:0] column;
-    offset = crc32c_key('0, wide);
-    for (int i = 0; i < EM_KEY_WIDE_W; i++) begin
-      column = crc32c_key(EM_KEY_WIDE_W'(1) << i, wide) ^ offset;
-      for (int j = 0; j < HASH_W; j++) begin
-        matrix[j][i] = column[j];
-      end
-    end
-    return matrix;
-  endfunction
-
-  localparam crc_matrix_t CrcMatrixNarrow = crc_matrix(1'b0);
-  localparam crc_matrix_t CrcMatrixWide = crc_matrix(1'b1);
-  localparam logic [HASH_W-1:0] CrcOffsetNarrow = crc32c_key('0, 1'b0);
-  localparam logic [HASH_W-1:0] CrcOffsetWide = crc32c_key('0, 1'b1);
-
-  logic [HASH_W-1:0] hash_crc_narrow_c1;
-  logic [HASH_W-1:0] hash_crc_wide_c1;
-  logic [HASH_W-1:0] hash_mixed_c2      [SEED_N];
+  logic [HASH_W-1:0] hash_crc_c1;
+  logic [HASH_W-1:0] hash_mixed_c2[SEED_N];
 
   // crc
-  always_comb begin
-    for (int j = 0; j < HASH_W; j++) begin
-      hash_crc_narrow_c1[j] = ^(hash_key & CrcMatrixNarrow[j]) ^ CrcOffsetNarrow[j];
-      hash_crc_wide_c1[j]   = ^(hash_key & CrcMatrixWide[j]) ^ CrcOffsetWide[j];
-    end
-  end
+  kc_em_crc u_crc (
+      .key_wide(hash_key_wide),
+      .key     (hash_key),
+      .crc     (hash_crc_c1)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,7 +38,7 @@ module kc_em_hash
 
   always_ff @(posedge clk) begin
     if (hash_key_valid) begin
-      hash_crc <= hash_key_wide ? hash_crc_wide_c1 : hash_crc_narrow_c1;
+      hash_crc <= hash_crc_c1;
     end
   end
 
