@@ -236,26 +236,38 @@ std::array<Bucket, 4> em_candidates(const EmKey& key, uint32_t seed_a, uint32_t 
   return out;
 }
 
-Placement place_in_buckets(const std::array<uint8_t, 4>& free_masks, bool wide) {
+Placement place_in_buckets(const std::array<uint8_t, 4>& free_masks, bool wide,
+                           const std::array<uint8_t, 4>& narrow_masks) {
   Placement best;
   int most = 0;
   for (int b = 0; b < 4; ++b) {
     int mask = free_masks[b] & 15;
-    int slot = -1;
-    if (wide) {
-      slot = (mask & 3) == 3 ? 0 : (mask & 12) == 12 ? 2 : -1;
-    } else {
+    Placement here{b, -1};
+    if (!wide) {
       for (int s = 3; s >= 0; --s) {
-        if (mask >> s & 1) slot = s;
+        if (mask >> s & 1) here.slot = s;
       }
+    } else if ((mask & 3) == 3) {
+      here.slot = 0;
+    } else if ((mask & 12) == 12) {
+      here.slot = 2;
+    } else if ((mask & 3) && (mask & 12)) {
+      // one free slot in each pair: compact when the other slot of pair (2, 3) holds a valid 72-bit entry
+      int from = mask & 4 ? 3 : 2;
+      if (narrow_masks[b] >> from & 1) here = Placement{b, 2, true, from, mask & 1 ? 0 : 1};
     }
     int count = __builtin_popcount(mask);
-    if (slot >= 0 && count > most) {
+    if (here.slot >= 0 && count > most) {
       most = count;
-      best = {b, slot};
+      best = here;
     }
   }
   return best;
+}
+
+uint16_t lfsr_next(uint16_t r) {
+  uint16_t bit = (r >> 15 ^ r >> 13 ^ r >> 12 ^ r >> 10) & 1;
+  return uint16_t(r << 1 | bit);
 }
 
 EmKey em_key(const Profile& profile, const Pv& pv) {
@@ -307,7 +319,12 @@ void Model::reset() {
   current_ = 0;
   oldest_ = 0;
   history_.clear();
+  history_.push_back(EpochLog{});
   injection_ = Injection{};
+  bound_ = kCuckooBoundMax;
+  lfsr_ = kLfsrReset;
+  trace_ = Trace{};
+  chain_stats_ = ChainStats{};
 }
 
 void Model::set_profile(int index, const Profile& p) {
@@ -325,6 +342,27 @@ void Model::set_seeds(uint32_t a, uint32_t b) {
   seed_b_ = b;
 }
 
+void Model::set_cuckoo_bound(int value) { bound_ = std::min(value & 0x7F, kCuckooBoundMax); }
+
+Trace Model::trial(const std::vector<uint64_t>& beats, int bound) {
+  const uint16_t lfsr = lfsr_;
+  const size_t count = count_;
+  const int saved_bound = bound_;
+  const ChainStats stats = chain_stats_;
+  const Trace last = trace_;
+  if (bound >= 0) set_cuckoo_bound(bound);
+  dry_ = true;
+  command(beats);
+  dry_ = false;
+  Trace out = trace_;
+  lfsr_ = lfsr;
+  count_ = count;
+  bound_ = saved_bound;
+  chain_stats_ = stats;
+  trace_ = last;
+  return out;
+}
+
 void Model::arm_injection(int table, int slot, bool double_bit, int bit_a, int bit_b) {
   injection_ = Injection{true, table, slot, double_bit, bit_a, bit_b};
 }
@@ -338,18 +376,210 @@ Receipt Model::command(const std::vector<uint64_t>& beats) {
 
   // flag bits other than wide and static, and arg[31:24] of an insert, are ignored
   EmKey key;
+  trace_ = Trace{};
   if ((r.opcode == kEmInsert || r.opcode == kEmDelete) && decode_key(beats, key)) {
     r.code = em_command(r.opcode == kEmInsert, key, head & 0xFFFFFF, head >> 49 & 1);
   }
+  trace_.code = r.code;
   r.epoch = epoch();
   return r;
 }
 
-uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool is_static) {
+std::array<int, 4> Model::rows_of(const EmKey& key) const {
   auto candidates = em_candidates(key, seed_a_, seed_b_);
   std::array<int, 4> rows{};
+  for (int b = 0; b < 4; ++b) rows[b] = candidates[b].bank * kRows + candidates[b].row;
+  return rows;
+}
+
+const Model::Slot& Model::at(const Work& w, int index) const {
+  auto found = w.next.find(index);
+  if (found != w.next.end()) return found->second;
+  return index < kTableSlots ? slots_[index] : stash_[index - kTableSlots];
+}
+
+bool Model::is_free(const Work& w, int index) const {
+  const Slot& x = at(w, index);
+  return x.kind == kEmpty && x.err != kBroken;
+}
+
+// valid: the entry is not pending and none of its slots is uncorrectable
+bool Model::is_valid(const Work& w, int index) const {
+  const Slot& x = at(w, index);
+  if (x.kind == kEmpty) return false;
+  int head = x.kind == kWideTail ? index - 1 : index;
+  int size = x.kind == kNarrow ? 1 : 2;
+  for (int i = head; i < head + size; ++i) {
+    if (w.pending.count(i) || at(w, i).err == kBroken) return false;
+  }
+  return true;
+}
+
+Placement Model::place(const Work& w, const std::array<int, 4>& rows, bool wide) const {
+  std::array<uint8_t, 4> free_masks{}, narrow_masks{};
   for (int b = 0; b < 4; ++b) {
-    rows[b] = candidates[b].bank * kRows + candidates[b].row;
+    for (int s = 0; s < kSlots; ++s) {
+      int index = rows[b] * kSlots + s;
+      if (is_free(w, index)) free_masks[b] |= 1 << s;
+      if (at(w, index).kind == kNarrow && is_valid(w, index)) narrow_masks[b] |= 1 << s;
+    }
+  }
+  return place_in_buckets(free_masks, wide, narrow_masks);
+}
+
+int Model::free_stash(const Work& w) const {
+  for (int e = 0; e < kStashOverflow; ++e) {
+    if (at(w, kTableSlots + e).kind == kEmpty) return e;
+  }
+  return -1;
+}
+
+// changed slots get a fresh codeword; the others are written back corrected, or raw when uncorrectable.
+// the first row write of a command takes an armed injection
+void Model::write_row(Work& w, int row, const std::map<int, Slot>& changes) {
+  bool inject = w.injection.armed && w.injection.table == 0;
+  RowErr before{}, errs{};
+  for (int s = 0; s < kSlots; ++s) {
+    int index = row * kSlots + s;
+    Slot v = at(w, index);
+    before[s] = v.err;
+    uint8_t err = v.err == kBroken ? kBroken : kClean;
+    auto change = changes.find(index);
+    if (change != changes.end()) {
+      v = change->second;
+      err = kClean;
+    }
+    if (inject && w.injection.slot == s && err != kBroken) {
+      auto in_word = [](int bit) { return bit >= 0 && bit < kCodewordBits; };
+      int flips = in_word(w.injection.bit_a);
+      if (w.injection.double_bit && in_word(w.injection.bit_b)) {
+        flips += in_word(w.injection.bit_a) && w.injection.bit_a == w.injection.bit_b ? -1 : 1;
+      }
+      err = flips == 0 ? kClean : flips == 1 ? kCorrectable : kBroken;
+    }
+    v.err = err;
+    errs[s] = err;
+    w.next[index] = v;
+  }
+  if (inject) w.injection.armed = false;
+  w.before.push_back({row, before});
+  w.transient.push_back({row, errs});
+  w.writes.push_back(row);
+}
+
+// the entry and, for a compacted placement, the 72-bit entry moved inside the row
+std::map<int, Model::Slot> Model::placed(const Work& w, int row, const Placement& p, const Slot& entry) const {
+  std::map<int, Slot> changes;
+  int base = row * kSlots;
+  if (p.compact) changes[base + p.to] = at(w, base + p.from);
+  changes[base + p.slot] = entry;
+  if (entry.kind == kWideHead) {
+    Slot tail = entry;
+    tail.kind = kWideTail;
+    changes[base + p.slot + 1] = tail;
+  }
+  return changes;
+}
+
+bool Model::find_victim(const Work& w, const std::array<int, 4>& rows, bool wide, int skip, Victim& v) const {
+  int first = lfsr_ & 3;
+  if (first == skip) first ^= (lfsr_ >> 2 & 1) << 1 | 1;
+  for (int k = 0; k < 4; ++k) {
+    int b = (first + k) & 3;
+    if (b == skip) continue;
+    int base = rows[b] * kSlots;
+    v = Victim{};
+    v.row = rows[b];
+    if (!wide) {
+      for (int j = 0; j < kSlots; ++j) {
+        int s = ((lfsr_ >> 4) + j) & 3;
+        if (!is_valid(w, base + s)) continue;
+        const Slot& x = at(w, base + s);
+        int head = x.kind == kWideTail ? s - 1 : s;
+        v.entry = at(w, base + head);
+        v.taken = {base + head};
+        if (v.entry.kind == kWideHead) v.emptied = base + head + 1;
+        return true;
+      }
+      continue;
+    }
+    for (int j = 0; j < 2; ++j) {
+      int even = base + 2 * ((lfsr_ >> 4 & 1) ^ j);
+      const Slot& x = at(w, even);
+      const Slot& y = at(w, even + 1);
+      int holder = -1;
+      if (x.kind == kWideHead && is_valid(w, even)) holder = even;
+      if (x.kind == kNarrow && is_valid(w, even) && is_free(w, even + 1)) holder = even;
+      if (y.kind == kNarrow && is_valid(w, even + 1) && is_free(w, even)) holder = even + 1;
+      if (holder < 0) continue;
+      v.entry = at(w, holder);
+      v.taken = {even, even + 1};
+      return true;
+    }
+  }
+  return false;
+}
+
+// random-walk chain for a new key with no room; false when it was rolled back
+bool Model::run_chain(Work& w, const Slot& entry) {
+  std::vector<Displacement> done;
+  Slot mover = entry;
+  int skip = -1;
+  for (;;) {
+    EmKey key{mover.kind == kWideHead, mover.key};
+    Victim v;
+    if (!find_victim(w, rows_of(key), key.wide, skip, v)) break;
+
+    // the mover takes the victim's slots
+    Displacement d;
+    d.row = v.row;
+    std::map<int, Slot> changes;
+    for (int index : v.taken) d.before.push_back({index, at(w, index)});
+    if (v.emptied >= 0) {
+      d.before.push_back({v.emptied, at(w, v.emptied)});
+      changes[v.emptied] = Slot{};
+    }
+    changes[v.taken[0]] = mover;
+    if (key.wide) {
+      Slot tail = mover;
+      tail.kind = kWideTail;
+      changes[v.taken[1]] = tail;
+    }
+    write_row(w, v.row, changes);
+    if (done.empty()) w.pending.insert(v.taken.begin(), v.taken.end());
+    done.push_back(d);
+    lfsr_ = lfsr_next(lfsr_);
+    ++trace_.displacements;
+    EmKey moved{v.entry.kind == kWideHead, v.entry.key};
+    if (std::find(trace_.moved.begin(), trace_.moved.end(), moved) == trace_.moved.end()) {
+      trace_.moved.push_back(moved);
+    }
+
+    // the displaced entry is placed, or is the next mover
+    mover = v.entry;
+    auto rows = rows_of(moved);
+    skip = int(std::find(rows.begin(), rows.end(), v.row) - rows.begin());
+    Placement p = place(w, rows, moved.wide);
+    if (p.bucket >= 0) {
+      trace_.compactions += p.compact;
+      write_row(w, rows[p.bucket], placed(w, rows[p.bucket], p, mover));
+      return true;
+    }
+    if (int(done.size()) >= bound_) break;
+  }
+
+  // each displacement undone, the last first
+  for (auto it = done.rbegin(); it != done.rend(); ++it) {
+    write_row(w, it->row, std::map<int, Slot>(it->before.begin(), it->before.end()));
+    for (auto& change : it->before) w.pending.erase(change.first);
+  }
+  trace_.rolled_back = !done.empty();
+  return false;
+}
+
+uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool is_static) {
+  auto rows = rows_of(key);
+  for (int b = 0; b < 4; ++b) {
     for (int s = 0; s < kSlots; ++s) {
       if (slots_[rows[b] * kSlots + s].err == kBroken) return kUncorrectable;
     }
@@ -375,91 +605,113 @@ uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool i
     if (old.result == (result & 0xFFFFFF) && old.is_static == is_static) return kOk;
   }
 
-  // new copy, with the old copy's slots still occupied
-  std::vector<std::pair<int, Slot>> changes;
-  std::vector<int> written;
+  Work w;
+  w.injection = injection_;
+  Slot entry;
+  entry.kind = head;
+  entry.key = key.bytes;
+  entry.result = result & 0xFFFFFF;
+  entry.is_static = is_static;
+
+  // new copy, with the old copy's slots still taken; a modify never chains
+  int new_row = -1;
+  std::map<int, Slot> new_changes;
+  std::vector<int> settles;
   if (insert) {
-    std::array<uint8_t, 4> free_masks{};
-    for (int b = 0; b < 4; ++b) {
-      for (int s = 0; s < kSlots; ++s) {
-        if (slots_[rows[b] * kSlots + s].kind == kEmpty) free_masks[b] |= 1 << s;
+    Placement p = place(w, rows, key.wide);
+    bool chained = false;
+    if (p.bucket >= 0) {
+      new_row = rows[p.bucket];
+      new_changes = placed(w, new_row, p, entry);
+      trace_.compactions += p.compact;
+    } else if (old_index < 0 && bound_ > 0) {
+      chained = run_chain(w, entry);
+      if (trace_.displacements > 0) {
+        trace_.chain = true;
+        ++chain_stats_.chains;
+        chain_stats_.displacements += trace_.displacements;
+        chain_stats_.longest = std::max<uint64_t>(chain_stats_.longest, trace_.displacements);
+        ++(chained ? chain_stats_.successes : chain_stats_.rollbacks);
       }
+      if (chained) settles.push_back(w.writes.front());
     }
-    Slot entry;
-    entry.kind = head;
-    entry.key = key.bytes;
-    entry.result = result & 0xFFFFFF;
-    entry.is_static = is_static;
-    Placement place = place_in_buckets(free_masks, key.wide);
-    if (place.bucket >= 0) {
-      int index = rows[place.bucket] * kSlots + place.slot;
-      changes.push_back({index, entry});
-      if (key.wide) {
-        Slot tail = entry;
-        tail.kind = kWideTail;
-        changes.push_back({index + 1, tail});
+    if (p.bucket < 0 && !chained) {
+      int e = free_stash(w);
+      if (e < 0) {
+        abandon(w);
+        return old_index < 0 && bound_ > 0 ? kChainTooLong : kTableFull;
       }
-      written.push_back(rows[place.bucket]);
-    } else {
-      int e = 0;
-      while (e < kStashOverflow && stash_[e].kind != kEmpty) ++e;
-      if (e == kStashOverflow) return kTableFull;
-      changes.push_back({kTableSlots + e, entry});
+      w.next[kTableSlots + e] = entry;
     }
   }
 
-  // old copy removed
-  if (old_index >= 0) {
-    changes.push_back({old_index, Slot{}});
-    if (old_index < kTableSlots) {
-      if (key.wide) changes.push_back({old_index + 1, Slot{}});
-      if (written.empty() || written[0] != old_index / kSlots) written.push_back(old_index / kSlots);
-    }
+  // old copy removed, in the new copy's row write when it shares the row
+  int old_row = -1;
+  std::map<int, Slot> old_changes;
+  if (old_index >= kTableSlots) w.next[old_index] = Slot{};
+  if (old_index >= 0 && old_index < kTableSlots) {
+    old_row = old_index / kSlots;
+    auto& changes = old_row == new_row ? new_changes : old_changes;
+    changes[old_index] = Slot{};
+    if (key.wide) changes[old_index + 1] = Slot{};
   }
+  if (new_row >= 0) {
+    write_row(w, new_row, new_changes);
+    settles.push_back(new_row);
+  }
+  if (old_row >= 0 && old_row != new_row) {
+    write_row(w, old_row, old_changes);
+    settles.push_back(old_row);
+  }
+  chain_stats_.compactions += trace_.compactions;
   if (insert && old_index < 0) ++count_;
   if (!insert) --count_;
-  commit(std::move(changes), written);
+  commit(w, settles);
   return kOk;
 }
 
-// rows are written in command order; the first one takes an armed injection
-void Model::commit(std::vector<std::pair<int, Slot>> changes, const std::vector<int>& rows) {
-  std::map<int, Slot> next(changes.begin(), changes.end());
+// the settle rewrites every row holding a pending entry, in the order of its first write
+void Model::commit(Work& w, const std::vector<int>& settles) {
+  trace_.writes = w.writes;
+  trace_.settles = settles;
+  for (int row : settles) {
+    if (!settle_corrects) continue;
+    RowErr errs{};
+    for (int s = 0; s < kSlots; ++s) {
+      Slot v = at(w, row * kSlots + s);
+      if (v.err == kCorrectable) v.err = kClean;
+      errs[s] = v.err;
+      w.next[row * kSlots + s] = v;
+    }
+    w.transient.push_back({row, errs});
+  }
+  if (dry_) return;
+
   EpochLog log;
   log.number = current_ + 1;
-  for (size_t w = 0; w < rows.size(); ++w) {
-    bool inject = w == 0 && injection_.armed && injection_.table == 0;
-    RowErr written{};
-    for (int s = 0; s < kSlots; ++s) {
-      int index = rows[w] * kSlots + s;
-      auto found = next.find(index);
-      Slot v = found != next.end() ? found->second : slots_[index];
-
-      // uncorrectable words are written back raw, everything else corrected
-      uint8_t err = slots_[index].err == kBroken ? kBroken : kClean;
-      if (inject && injection_.slot == s && err != kBroken) {
-        auto in_word = [](int bit) { return bit >= 0 && bit < kCodewordBits; };
-        int flips = in_word(injection_.bit_a);
-        if (injection_.double_bit && in_word(injection_.bit_b)) {
-          flips += in_word(injection_.bit_a) && injection_.bit_a == injection_.bit_b ? -1 : 1;
-        }
-        err = flips == 0 ? kClean : flips == 1 ? kCorrectable : kBroken;
-      }
-      written[s] = err;
-      v.err = settle_corrects && err == kCorrectable ? uint8_t(kClean) : err;
-      next[index] = v;
-    }
-    if (inject) injection_.armed = false;
-    log.transient.push_back({rows[w], written});
-  }
-
-  for (auto& [index, v] : next) {
+  log.transient = std::move(w.transient);
+  for (auto& [index, v] : w.next) {
     Slot& slot = index < kTableSlots ? slots_[index] : stash_[index - kTableSlots];
     log.undo.push_back({index, slot});
     slot = v;
   }
+  injection_ = w.injection;
   ++current_;
   history_.push_back(std::move(log));
+}
+
+// a rolled-back chain that fails leaves the entries in place but has written rows, so codeword states can
+// change with no commit; lookups of the current epoch may see the rows before or after
+void Model::abandon(Work& w) {
+  trace_.writes = w.writes;
+  if (dry_) return;
+  EpochLog& log = history_.back();
+  for (auto& state : w.before) log.transient.push_back(state);
+  for (auto& state : w.transient) log.transient.push_back(state);
+  for (auto& [index, v] : w.next) {
+    if (index < kTableSlots) slots_[index] = v;
+  }
+  injection_ = w.injection;
 }
 
 bool Model::internal_epoch(uint16_t stamp, uint64_t& number) const {
@@ -576,13 +828,19 @@ Record Model::expected(const Pv& pv, int profile_index, uint16_t epoch, bool ini
   return r;
 }
 
-std::string Model::check(const Pv& pv, int profile_index, bool init_miss, const Record& got) const {
+std::string Model::check(const Pv& pv, int profile_index, bool init_miss, const Record& got,
+                         const std::vector<EmKey>& moving) const {
   uint64_t number = 0;
   if (!internal_epoch(got.epoch, number)) return "epoch " + hex(got.epoch) + " is retired or not committed";
   Record want = expected(pv, profile_index, got.epoch, init_miss);
-  if (got == want) return "";
-
   const Profile& p = profiles_[profile_index & 63];
+  bool either = !init_miss && p.em_enable && std::find(moving.begin(), moving.end(), em_key(p, pv)) != moving.end();
+  auto same = [&](Record other) {
+    if (either && got.em_hit && other.em_hit) other.em_stash = got.em_stash;
+    return got == other;
+  };
+  if (same(want)) return "";
+
   if (!init_miss && p.em_enable) {
     EmKey key = em_key(p, pv);
     View v = view(key, number);
@@ -597,7 +855,7 @@ std::string Model::check(const Pv& pv, int profile_index, bool init_miss, const 
       }
       Record other = base_record(pv, profile_index, got.epoch, init_miss);
       answer(v, errs, key, other);
-      if (got == other) return "";
+      if (same(other)) return "";
     }
   }
   return "epoch " + hex(got.epoch) + " profile " + std::to_string(profile_index) + ": " + diff(got, want);

@@ -4,6 +4,8 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <map>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -17,6 +19,8 @@ constexpr int kTableSlots = kBanks * kRows * kSlots;
 constexpr int kStash = 64;
 constexpr int kStashOverflow = 60;
 constexpr int kCodewordBits = 111;
+constexpr int kCuckooBoundMax = 64;
+constexpr uint16_t kLfsrReset = 0xACE1;
 
 enum Opcode : uint8_t { kEmInsert = 0x10, kEmDelete = 0x11 };
 enum Code : uint8_t {
@@ -103,12 +107,20 @@ struct Bucket {
 };
 std::array<Bucket, 4> em_candidates(const EmKey& key, uint32_t seed_a, uint32_t seed_b);
 
-// free_masks: bit s set when slot s of candidate bucket b is free; bucket -1 means no room
+// free_masks: bit s set when slot s of candidate bucket b is free; narrow_masks: bit s set when slot s holds a
+// valid 72-bit entry. bucket -1 means no room. a compacted placement moves the 72-bit entry of slot from into
+// slot to and puts the 144-bit entry in slots 2 and 3
 struct Placement {
   int bucket = -1;
   int slot = -1;
+  bool compact = false;
+  int from = -1, to = -1;
 };
-Placement place_in_buckets(const std::array<uint8_t, 4>& free_masks, bool wide);
+Placement place_in_buckets(const std::array<uint8_t, 4>& free_masks, bool wide,
+                           const std::array<uint8_t, 4>& narrow_masks = {});
+
+// the 16-bit lfsr of the cuckoo chain, x^16 + x^14 + x^13 + x^11 + 1
+uint16_t lfsr_next(uint16_t r);
 
 // key building
 EmKey em_key(const Profile& profile, const Pv& pv);
@@ -120,6 +132,24 @@ struct LpmKey {
 };
 LpmKey lpm_key(const Profile& profile, const Pv& pv);
 std::vector<uint8_t> acl_key(const Profile& profile, const Pv& pv, uint16_t range_bits);
+
+// what the last command did to the table
+struct Trace {
+  uint8_t code = 0;
+  bool chain = false;
+  bool rolled_back = false;
+  int displacements = 0;
+  int compactions = 0;
+  // entries displaced by the chain, each once, in displacement order
+  std::vector<EmKey> moved;
+  // row writes in order (bank * 1024 + row), and the rows settled after the commit
+  std::vector<int> writes;
+  std::vector<int> settles;
+};
+
+struct ChainStats {
+  uint64_t chains = 0, successes = 0, rollbacks = 0, displacements = 0, compactions = 0, longest = 0;
+};
 
 // where an entry sits at the committed epoch
 struct Location {
@@ -137,11 +167,21 @@ class Model {
   void set_profile(int index, const Profile& p);
   void set_range(int n, const RangeCfg& r);
   void set_seeds(uint32_t a, uint32_t b);
+  // register value; bits 6:0 are kept and a value above 64 is stored as 64
+  void set_cuckoo_bound(int value);
+  int cuckoo_bound() const { return bound_; }
+  uint16_t lfsr() const { return lfsr_; }
+  const Trace& last_trace() const { return trace_; }
+  // what the command would do, with the model left unchanged; bound -1 keeps CUCKOO_BOUND
+  Trace trial(const std::vector<uint64_t>& beats, int bound = -1);
+  const ChainStats& chain_stats() const { return chain_stats_; }
   Receipt command(const std::vector<uint64_t>& beats);
   void arm_injection(int table, int slot, bool double_bit, int bit_a, int bit_b);
   bool injection_armed() const { return injection_.armed; }
   Record expected(const Pv& pv, int profile_index, uint16_t epoch, bool init_miss) const;
-  std::string check(const Pv& pv, int profile_index, bool init_miss, const Record& got) const;
+  // em_stash of a key in moving may take either value, as for an entry that a running chain moves
+  std::string check(const Pv& pv, int profile_index, bool init_miss, const Record& got,
+                    const std::vector<EmKey>& moving = {}) const;
   uint16_t epoch() const { return static_cast<uint16_t>(current_); }
   void retire_before(uint16_t epoch);
   size_t em_count() const { return count_; }
@@ -190,8 +230,39 @@ class Model {
     int bit_a = 0, bit_b = 0;
   };
 
+  // the table as a command changes it, row write by row write
+  struct Work {
+    std::map<int, Slot> next;
+    std::set<int> pending;
+    std::vector<std::pair<int, RowErr>> transient;
+    std::vector<std::pair<int, RowErr>> before;
+    std::vector<int> writes;
+    Injection injection;
+  };
+  struct Victim {
+    int row = -1;
+    Slot entry;
+    std::vector<int> taken;
+    int emptied = -1;
+  };
+  struct Displacement {
+    int row = -1;
+    std::vector<std::pair<int, Slot>> before;
+  };
+
   uint8_t em_command(bool insert, const EmKey& key, uint32_t result, bool is_static);
-  void commit(std::vector<std::pair<int, Slot>> changes, const std::vector<int>& rows);
+  std::array<int, 4> rows_of(const EmKey& key) const;
+  const Slot& at(const Work& w, int index) const;
+  bool is_free(const Work& w, int index) const;
+  bool is_valid(const Work& w, int index) const;
+  Placement place(const Work& w, const std::array<int, 4>& rows, bool wide) const;
+  void write_row(Work& w, int row, const std::map<int, Slot>& changes);
+  std::map<int, Slot> placed(const Work& w, int row, const Placement& p, const Slot& entry) const;
+  bool find_victim(const Work& w, const std::array<int, 4>& rows, bool wide, int skip, Victim& v) const;
+  bool run_chain(Work& w, const Slot& entry);
+  int free_stash(const Work& w) const;
+  void commit(Work& w, const std::vector<int>& settles);
+  void abandon(Work& w);
   bool internal_epoch(uint16_t stamp, uint64_t& number) const;
   uint64_t checked_epoch(uint16_t stamp) const;
   const EpochLog* log_of(uint64_t number) const;
@@ -203,6 +274,11 @@ class Model {
   std::array<Profile, 64> profiles_;
   std::array<RangeCfg, 16> ranges_;
   uint32_t seed_a_ = 0, seed_b_ = 0;
+  int bound_ = kCuckooBoundMax;
+  uint16_t lfsr_ = kLfsrReset;
+  Trace trace_;
+  ChainStats chain_stats_;
+  bool dry_ = false;
   std::vector<Slot> slots_;
   std::array<Slot, kStash> stash_;
   size_t count_ = 0;

@@ -72,6 +72,35 @@ EmKey family(int i, bool wide = false) {
   return forge(key, kFamilyCrc);
 }
 
+// a family of its own crc
+EmKey member(uint32_t crc, int i, bool wide = false) {
+  EmKey key;
+  key.wide = wide;
+  key.bytes[0] = wide ? 0xD0 : 0xC0;
+  key.bytes[1] = uint8_t(i >> 8);
+  key.bytes[2] = uint8_t(i);
+  return forge(key, crc);
+}
+
+int row_of(const Bucket& b) { return b.bank * kRows + b.row; }
+
+bool same_bucket(const Bucket& a, const Bucket& b) { return a.bank == b.bank && a.row == b.row; }
+
+// a crc whose bucket 0 is bucket 1 of the family, with no other bucket shared
+uint32_t neighbour_crc(uint32_t seed_a, uint32_t seed_b) {
+  auto c = em_candidates(family(0), seed_a, seed_b);
+  for (uint32_t crc = 1;; ++crc) {
+    uint32_t m = hash_mix(crc ^ seed_a);
+    if (int(m & 0x3FF) != c[1].row || int(m >> 10 & 3) != c[1].bank) continue;
+    auto q = em_candidates(member(crc, 0), seed_a, seed_b);
+    int shared = 0;
+    for (auto& x : q) {
+      for (auto& y : c) shared += same_bucket(x, y);
+    }
+    if (shared == 1) return crc;
+  }
+}
+
 Pv pv_of(const EmKey& key) {
   Pv pv;
   for (int i = 0; i < 18; ++i) pv.bytes[i] = key.bytes[i];
@@ -271,6 +300,50 @@ void test_place_rule() {
   EXPECT(same(place_in_buckets({11, 15, 0, 0}, true), 1, 0));
   EXPECT(same(place_in_buckets({5, 10, 9, 6}, true), -1, -1));
   EXPECT(same(place_in_buckets({7, 0, 0, 0}, true), 0, 0));
+
+  // compaction: one free slot in each pair and a valid 72-bit entry in the other slot of pair (2, 3)
+  auto compacted = [](Placement p, int bucket, int from, int to) {
+    return p.bucket == bucket && p.slot == 2 && p.compact && p.from == from && p.to == to;
+  };
+  EXPECT(compacted(place_in_buckets({10, 0, 0, 0}, true, {4, 0, 0, 0}), 0, 2, 1));
+  EXPECT(compacted(place_in_buckets({0, 5, 0, 0}, true, {0, 8, 0, 0}), 1, 3, 0));
+  EXPECT(compacted(place_in_buckets({0, 0, 9, 0}, true, {0, 0, 4, 0}), 2, 2, 0));
+  EXPECT(same(place_in_buckets({5, 0, 0, 0}, true, {2, 0, 0, 0}), -1, -1));
+  EXPECT(compacted(place_in_buckets({10, 12, 0, 0}, true, {4, 0, 0, 0}), 0, 2, 1));
+  EXPECT(same(place_in_buckets({10, 14, 0, 0}, true, {4, 0, 0, 0}), 1, 2));
+  EXPECT(compacted(place_in_buckets({5, 10, 9, 6}, true, {8, 0, 0, 0}), 0, 3, 0));
+  EXPECT(!place_in_buckets({12, 0, 0, 0}, true, {3, 0, 0, 0}).compact);
+  EXPECT(same(place_in_buckets({6, 0, 0, 0}, false, {9, 0, 0, 0}), 0, 1));
+}
+
+void test_lfsr() {
+  EXPECT(lfsr_next(0xACE1) == 0x59C3);
+  EXPECT(lfsr_next(0x59C3) == 0xB387);
+  EXPECT(lfsr_next(0xB387) == 0x670F);
+  EXPECT(lfsr_next(0x670F) == 0xCE1E);
+  EXPECT(lfsr_next(0x8000) == 0x0001 && lfsr_next(0x2000) == 0x4001 && lfsr_next(0x0400) == 0x0801);
+
+  // x^16 + x^14 + x^13 + x^11 + 1 is primitive, so the period is 65535
+  uint16_t r = kLfsrReset;
+  int period = 0;
+  do {
+    r = lfsr_next(r);
+    ++period;
+  } while (r != kLfsrReset && period < 70000);
+  EXPECT(period == 65535);
+
+  Model model;
+  EXPECT(model.lfsr() == 0xACE1 && model.cuckoo_bound() == 64);
+  for (int value : {100, 0x7F, 64}) {
+    model.set_cuckoo_bound(value);
+    EXPECT(model.cuckoo_bound() == 64);
+  }
+  model.set_cuckoo_bound(0x85);
+  EXPECT(model.cuckoo_bound() == 5);
+  model.set_cuckoo_bound(0);
+  EXPECT(model.cuckoo_bound() == 0);
+  model.reset();
+  EXPECT(model.cuckoo_bound() == 64);
 }
 
 void test_placement() {
@@ -283,15 +356,34 @@ void test_placement() {
   bool spread = true;
   for (int i = 0; i < 16; ++i) spread = spread && at(model, family(i), c[i % 4], i / 4);
   EXPECT(spread);
+  EXPECT(model.lfsr() == kLfsrReset && model.chain_stats().chains == 0);
+
+  // every further key runs a chain inside its own buckets, which rolls back at the bound of 64
   for (int i = 16; i < 76; ++i) EXPECT(insert(model, family(i), 0x100 + i) == kOk);
   bool stashed = true;
   for (int i = 16; i < 76; ++i) stashed = stashed && in_stash(model, family(i), i - 16);
   EXPECT(stashed);
+  spread = true;
+  for (int i = 0; i < 16; ++i) spread = spread && at(model, family(i), c[i % 4], i / 4);
+  EXPECT(spread);
   EXPECT(model.em_count() == 76 && model.epoch() == 76);
+  EXPECT(model.lfsr() == 0xE77F && model.chain_stats().rollbacks == 60 && model.chain_stats().successes == 0);
+  EXPECT(model.chain_stats().displacements == 60 * 64 && model.chain_stats().longest == 64);
+  const Trace& last = model.last_trace();
+  EXPECT(last.chain && last.rolled_back && last.displacements == 64 && last.writes.size() == 128 &&
+         last.settles.empty() && last.moved.size() <= 16);
+
+  // with the stash full the chain fails; a modify never chains
   Receipt full = model.command(cmd_em_insert(family(76), 1, false, 0xCAFE));
-  EXPECT(full.code == kTableFull && full.epoch == 76 && full.cookie == 0xCAFE && full.opcode == kEmInsert);
+  EXPECT(full.code == kChainTooLong && full.epoch == 76 && full.cookie == 0xCAFE && full.opcode == kEmInsert);
+  EXPECT(model.lfsr() == 0x8AA2 && model.last_trace().writes.size() == 128);
   EXPECT(model.command(cmd_em_insert(family(3), 9, false, 1)).code == kTableFull);
+  EXPECT(model.lfsr() == 0x8AA2 && !model.last_trace().chain && model.last_trace().writes.empty());
+  EXPECT(model.command(cmd_em_insert(family(20), 9, false, 1)).code == kTableFull);
   EXPECT(model.locate(family(3)).result == 0x103);
+  model.set_cuckoo_bound(0);
+  EXPECT(model.command(cmd_em_insert(family(76), 1, false, 2)).code == kTableFull && model.lfsr() == 0x8AA2);
+  model.set_cuckoo_bound(64);
 
   Record r = lookup(model, family(20), 76);
   EXPECT(r.em_valid && r.em_hit && r.em_stash && r.em_result == 0x100 + 20 && !r.em_err);
@@ -306,19 +398,26 @@ void test_placement() {
   EXPECT(insert(model, family(81), 1) == kOk && in_stash(model, family(81), 14));
   EXPECT(model.em_count() == 76);
 
-  // wide entries need an aligned pair
+  // wide entries need an aligned pair, or a compaction that frees one
   Model fresh;
   identity_profiles(fresh);
   for (int i = 0; i < 16; ++i) insert(fresh, family(i), i);
   for (int i : {4, 12, 13, 10, 14, 3, 7}) EXPECT(erase(fresh, family(i)) == kOk);
-  EXPECT(insert(fresh, family(0, true), 0xA) == kOk && at(fresh, family(0, true), c[2], 2));
-  EXPECT(insert(fresh, family(1, true), 0xB) == kOk && at(fresh, family(1, true), c[3], 0));
-  EXPECT(insert(fresh, family(2, true), 0xC) == kOk && in_stash(fresh, family(2, true), 0));
-  EXPECT(insert(fresh, family(16), 0xD) == kOk && at(fresh, family(16), c[0], 1));
+  int row0 = c[0].bank * kRows + c[0].row;
+  EXPECT(insert(fresh, family(0, true), 0xA) == kOk && at(fresh, family(0, true), c[0], 2));
+  EXPECT(at(fresh, family(8), c[0], 1) && at(fresh, family(0), c[0], 0));
+  EXPECT(fresh.last_trace().compactions == 1 && fresh.last_trace().writes == std::vector<int>{row0});
+  EXPECT(insert(fresh, family(1, true), 0xB) == kOk && at(fresh, family(1, true), c[2], 2));
+  EXPECT(fresh.last_trace().compactions == 0);
+  EXPECT(insert(fresh, family(2, true), 0xC) == kOk && at(fresh, family(2, true), c[3], 0));
+  EXPECT(insert(fresh, family(16), 0xD) == kOk && at(fresh, family(16), c[1], 3));
   r = lookup(fresh, family(0, true), fresh.epoch());
   EXPECT(r.em_hit && !r.em_stash && r.em_result == 0xA);
-  r = lookup(fresh, family(2, true), fresh.epoch());
-  EXPECT(r.em_hit && r.em_stash && r.em_result == 0xC);
+  r = lookup(fresh, family(8), fresh.epoch());
+  EXPECT(r.em_hit && !r.em_stash && r.em_result == 8);
+  r = lookup(fresh, family(8), uint16_t(fresh.epoch() - 4));
+  EXPECT(r.em_hit && !r.em_stash && r.em_result == 8);
+  EXPECT(fresh.lfsr() == kLfsrReset);
 
   // a modify places a new copy while the old one still holds its slot
   Model modify;
@@ -496,6 +595,7 @@ void test_injection() {
   // the arm waits for a row write to the em table
   Model wait;
   identity_profiles(wait);
+  wait.set_cuckoo_bound(0);
   for (int i = 0; i < 16; ++i) insert(wait, family(i), i);
   wait.arm_injection(0, 2, true, 0, 1);
   EXPECT(erase(wait, family(99)) == kNotFound && wait.injection_armed());
@@ -540,6 +640,186 @@ void test_injection() {
   EXPECT(model.profile(1).em_enable == false && model.seed_a() == 0x9E3779B9u);
 }
 
+
+// chains traced by hand from the lfsr values 0xACE1, 0x59C3, 0xB387, 0x670F, 0xCE1E, 0x9C3C
+void test_chains() {
+  const uint32_t seed_a = 0x9E3779B9u, seed_b = 0x7F4A7C15u;
+  auto c = em_candidates(family(0), seed_a, seed_b);
+  int rows[4];
+  for (int b = 0; b < 4; ++b) rows[b] = row_of(c[b]);
+
+  // a neighbour key in slot 2 of bucket 1 is the first victim and moves to its own bucket 1
+  uint32_t q = neighbour_crc(seed_a, seed_b);
+  auto qc = em_candidates(member(q, 0), seed_a, seed_b);
+  EXPECT(same_bucket(qc[0], c[1]));
+  Model model;
+  identity_profiles(model);
+  for (int i = 0; i < 8; ++i) insert(model, family(i), 0x100 + i);
+  for (int i = 0; i < 7; ++i) insert(model, member(q, i), 0x200 + i);
+  EXPECT(at(model, member(q, 0), qc[1], 0) && at(model, member(q, 5), qc[3], 1) && at(model, member(q, 6), c[1], 2));
+  for (int i = 8; i < 15; ++i) insert(model, family(i), 0x100 + i);
+  EXPECT(at(model, family(8), c[0], 2) && at(model, family(12), c[1], 3) && at(model, family(14), c[3], 3));
+  EXPECT(model.chain_stats().chains == 0 && model.epoch() == 22);
+
+  // a trial leaves the model as it was
+  Trace dry = model.trial(cmd_em_insert(family(15), 0x10F, false, 0));
+  EXPECT(dry.code == kOk && dry.chain && dry.displacements == 1 && dry.moved.size() == 1);
+  EXPECT(model.lfsr() == kLfsrReset && model.epoch() == 22 && model.em_count() == 22);
+  EXPECT(!model.locate(family(15)).found);
+  EXPECT(at(model, member(q, 6), c[1], 2) && model.chain_stats().chains == 0 && model.cuckoo_bound() == 64);
+  EXPECT(model.trial(cmd_em_insert(family(15), 0x10F, false, 0), 0).code == kOk && model.cuckoo_bound() == 64);
+  EXPECT(!model.trial(cmd_em_insert(family(15), 0x10F, false, 0), 0).chain);
+
+  // the first row write takes the injection, the move does not
+  model.arm_injection(0, 3, true, 1, 2);
+  EXPECT(insert(model, family(15), 0x10F) == kOk && model.epoch() == 23 && !model.injection_armed());
+  const Trace& t = model.last_trace();
+  EXPECT(t.code == kOk && t.chain && !t.rolled_back && t.displacements == 1 && t.compactions == 0);
+  EXPECT(t.writes == dry.writes && t.moved == dry.moved && t.settles == dry.settles);
+  EXPECT(t.moved.size() == 1 && t.moved[0] == member(q, 6));
+  EXPECT((t.writes == std::vector<int>{rows[1], row_of(qc[1])}) && t.settles == std::vector<int>{rows[1]});
+  EXPECT(at(model, family(15), c[1], 2) && at(model, member(q, 6), qc[1], 2) && model.lfsr() == 0x59C3);
+  EXPECT(model.chain_stats().successes == 1 && model.em_count() == 23);
+  Record r = lookup(model, family(12), 23);
+  EXPECT(!r.em_hit && r.em_err);
+  r = lookup(model, family(12), 22);
+  EXPECT(r.em_hit && !r.em_err && r.em_result == 0x10C);
+  // bucket 0 of the neighbours is the broken row
+  r = lookup(model, member(q, 6), 23);
+  EXPECT(r.em_hit && !r.em_stash && r.em_err && r.em_result == 0x206);
+  r = lookup(model, member(q, 6), 22);
+  EXPECT(r.em_hit && !r.em_stash && !r.em_err && r.em_result == 0x206);
+
+  // em_stash of a moved entry is free only while the caller says it moves
+  Pv pv = pv_of(member(q, 6));
+  r.em_stash = true;
+  EXPECT(!model.check(pv, 1, false, r).empty());
+  EXPECT(model.check(pv, 1, false, r, t.moved).empty());
+  r.em_stash = false;
+  EXPECT(model.check(pv, 1, false, r, t.moved).empty());
+  r.em_result = 0x207;
+  EXPECT(!model.check(pv, 1, false, r, t.moved).empty());
+  Record fresh_key = lookup(model, family(15), 23);
+  EXPECT(fresh_key.em_hit && !fresh_key.em_stash);
+  fresh_key.em_stash = true;
+  EXPECT(!model.check(pv_of(family(15)), 1, false, fresh_key, t.moved).empty());
+  Record absent = lookup(model, member(q, 6), 0);
+  EXPECT(!absent.em_hit);
+  absent.em_stash = true;
+  EXPECT(!model.check(pv, 1, false, absent, t.moved).empty());
+  EXPECT(insert(model, family(16), 1) == kUncorrectable);
+
+  // wide movers: W1, W2 and W0 of the three wide entries move, then W1 and W2 again, and all go back
+  Model wide;
+  identity_profiles(wide);
+  for (int i = 0; i < 16; ++i) insert(wide, family(i), i);
+  for (int i : {4, 12, 13, 10, 14, 3, 7}) erase(wide, family(i));
+  for (int i = 0; i < 3; ++i) insert(wide, family(i, true), 0xA + i);
+  insert(wide, family(16), 0xD);
+  EXPECT(at(wide, family(0, true), c[0], 2) && at(wide, family(1, true), c[2], 2));
+  EXPECT(at(wide, family(2, true), c[3], 0));
+  wide.set_cuckoo_bound(5);
+  uint16_t epoch = wide.epoch();
+  EXPECT(insert(wide, family(3, true), 0xE) == kOk && in_stash(wide, family(3, true), 0));
+  const Trace& w = wide.last_trace();
+  EXPECT(w.chain && w.rolled_back && w.displacements == 5 && w.settles.empty());
+  EXPECT((w.moved == std::vector<EmKey>{family(1, true), family(2, true), family(0, true)}));
+  EXPECT((w.writes == std::vector<int>{rows[2], rows[3], rows[0], rows[3], rows[0], rows[0], rows[3], rows[0],
+                                       rows[3], rows[2]}));
+  EXPECT(at(wide, family(0, true), c[0], 2) && at(wide, family(1, true), c[2], 2));
+  EXPECT(at(wide, family(2, true), c[3], 0));
+  EXPECT(wide.lfsr() == 0x9C3C && wide.epoch() == epoch + 1 && wide.chain_stats().rollbacks == 1);
+  r = lookup(wide, family(3, true), wide.epoch());
+  EXPECT(r.em_hit && r.em_stash && r.em_result == 0xE);
+
+  // a 72-bit mover takes the even slot of a 144-bit victim and empties the odd one
+  wide.set_cuckoo_bound(1);
+  EXPECT(insert(wide, family(17), 0xF) == kOk && in_stash(wide, family(17), 1));
+  EXPECT(wide.last_trace().displacements == 1 && wide.last_trace().rolled_back);
+  EXPECT((wide.last_trace().moved == std::vector<EmKey>{family(0, true)}));
+  EXPECT((wide.last_trace().writes == std::vector<int>{rows[0], rows[0]}) && wide.lfsr() == 0x3879);
+  EXPECT(at(wide, family(0, true), c[0], 2) && at(wide, family(8), c[0], 1));
+
+  // a 144-bit mover takes a pair of one 72-bit entry and a free slot; that entry finds room
+  Model pair;
+  identity_profiles(pair);
+  for (int i = 0; i < 16; ++i) insert(pair, family(i), i);
+  for (int i = 0; i < 4; ++i) erase(pair, family(i));
+  EXPECT(insert(pair, family(0, true), 0x44) == kOk && at(pair, family(0, true), c[1], 0));
+  EXPECT(at(pair, family(5), c[0], 0) && pair.lfsr() == 0x59C3);
+  EXPECT((pair.last_trace().writes == std::vector<int>{rows[1], rows[0]}) &&
+         pair.last_trace().settles == std::vector<int>{rows[1]});
+  EXPECT((pair.last_trace().moved == std::vector<EmKey>{family(5)}) && pair.chain_stats().successes == 1);
+
+  // no eligible victim: every pair holds two 72-bit entries, so no chain runs
+  Model narrow;
+  identity_profiles(narrow);
+  for (int i = 0; i < 16; ++i) insert(narrow, family(i), i);
+  EXPECT(insert(narrow, family(0, true), 1) == kOk && in_stash(narrow, family(0, true), 0));
+  EXPECT(!narrow.last_trace().chain && narrow.last_trace().writes.empty() && narrow.lfsr() == kLfsrReset);
+  narrow.set_cuckoo_bound(0);
+  for (int i = 16; i < 75; ++i) EXPECT(insert(narrow, family(i), i) == kOk);
+  narrow.set_cuckoo_bound(64);
+  EXPECT(insert(narrow, family(1, true), 1) == kChainTooLong && narrow.lfsr() == kLfsrReset);
+  narrow.set_cuckoo_bound(0);
+  EXPECT(insert(narrow, family(1, true), 1) == kTableFull);
+}
+
+// a chain that fails has written rows: the injection stays in the row with no commit
+void test_failed_chain() {
+  auto c = em_candidates(family(0), 0x9E3779B9u, 0x7F4A7C15u);
+  const uint32_t other = 0x12345678;
+  auto oc = em_candidates(member(other, 0), 0x9E3779B9u, 0x7F4A7C15u);
+  int shared = 0;
+  for (auto& x : oc) {
+    for (auto& y : c) shared += same_bucket(x, y);
+  }
+  EXPECT(shared == 0);
+
+  Model model;
+  identity_profiles(model);
+  for (int i = 0; i < 16; ++i) insert(model, family(i), 0x100 + i);
+  model.set_cuckoo_bound(0);
+  for (int i = 0; i < 76; ++i) insert(model, member(other, i), i);
+  EXPECT(in_stash(model, member(other, 75), 59) && model.lfsr() == kLfsrReset);
+  model.set_cuckoo_bound(1);
+  model.arm_injection(0, 0, true, 3, 4);
+  uint16_t epoch = model.epoch();
+  Receipt r = model.command(cmd_em_insert(family(16), 1, false, 5));
+  EXPECT(r.code == kChainTooLong && r.epoch == epoch && model.epoch() == epoch && !model.injection_armed());
+  EXPECT(model.last_trace().rolled_back && (model.last_trace().moved == std::vector<EmKey>{family(9)}));
+  int row1 = row_of(c[1]);
+  EXPECT((model.last_trace().writes == std::vector<int>{row1, row1}) && model.lfsr() == 0x59C3);
+  EXPECT(at(model, family(9), c[1], 2) && model.em_count() == 92);
+
+  // slot 0 of bucket 1 holds family(1): broken from now on, intact before the command
+  Record now = lookup(model, family(1), epoch);
+  EXPECT(!now.em_hit && now.em_err);
+  EXPECT(model.check(pv_of(family(1)), 1, false, now).empty());
+  Record before = now;
+  before.em_hit = true;
+  before.em_err = false;
+  before.em_result = 0x101;
+  EXPECT(model.check(pv_of(family(1)), 1, false, before).empty());
+  Record nine = lookup(model, family(9), epoch);
+  EXPECT(nine.em_hit && nine.em_err && nine.em_result == 0x109);
+  EXPECT(insert(model, family(17), 1) == kUncorrectable && erase(model, family(5)) == kUncorrectable);
+
+  // modify and bound 0 never chain
+  Model quiet;
+  identity_profiles(quiet);
+  for (int i = 0; i < 16; ++i) insert(quiet, family(i), i);
+  quiet.set_cuckoo_bound(0);
+  EXPECT(insert(quiet, family(16), 1) == kOk && in_stash(quiet, family(16), 0) && !quiet.last_trace().chain);
+  quiet.set_cuckoo_bound(64);
+  EXPECT(insert(quiet, family(2), 0x22) == kOk && in_stash(quiet, family(2), 1));
+  EXPECT(!quiet.last_trace().chain && quiet.lfsr() == kLfsrReset);
+  EXPECT((quiet.last_trace().writes == std::vector<int>{row_of(c[2])}));
+  EXPECT(insert(quiet, family(17), 3) == kOk && at(quiet, family(17), c[2], 0) && quiet.lfsr() == kLfsrReset);
+  quiet.reset();
+  EXPECT(quiet.lfsr() == kLfsrReset && quiet.cuckoo_bound() == 64 && quiet.chain_stats().chains == 0);
+}
+
 }  // namespace
 
 int main() {
@@ -548,7 +828,10 @@ int main() {
   test_profile_window();
   test_keys();
   test_place_rule();
+  test_lfsr();
   test_placement();
+  test_chains();
+  test_failed_chain();
   test_malformed();
   test_epochs();
   test_injection();

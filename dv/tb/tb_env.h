@@ -315,7 +315,13 @@ class Env {
  private:
   static constexpr uint64_t kSweepSlack = 2;
 
+  // the bound is taken by the next command, so a test writes it with no command in flight
   void register_seen(const AxiOp& op) {
+    if (op.write && op.resp == reg::kOkay && op.addr == reg::kCuckooBound) {
+      if (cmd.busy() || sb.receipts_outstanding() > 0)
+        throw TestFail("CUCKOO_BOUND written while commands were in flight");
+      model.set_cuckoo_bound(static_cast<int>(op.data));
+    }
     if (op.write || op.resp != reg::kOkay) return;
     if (op.addr == reg::kEpoch) {
       const uint32_t value = op.data & 0xffff;

@@ -145,4 +145,39 @@ inline std::vector<kc::EmKey> same_crc_keys(const kc::EmKey& base, int count, Rn
   return keys;
 }
 
+// the key with its last four bytes chosen so that its crc is target; the crc of a fixed length is affine in
+// the key bits, so this is a 32 by 32 solve over gf(2)
+inline kc::EmKey forge_crc(kc::EmKey key, uint32_t target) {
+  const int n = key_bytes(key.wide);
+  for (int i = n - 4; i < n; ++i) key.bytes[i] = 0;
+  const uint32_t base = key_crc(key);
+  uint32_t value[32] = {}, combo[32] = {};
+  for (int j = 0; j < 32; ++j) {
+    kc::EmKey probe = key;
+    probe.bytes[n - 4 + j / 8] ^= static_cast<uint8_t>(1u << (j % 8));
+    uint32_t v = key_crc(probe) ^ base, c = 1u << j;
+    for (int bit = 31; bit >= 0 && v; --bit) {
+      if (!((v >> bit) & 1)) continue;
+      if (!value[bit]) {
+        value[bit] = v;
+        combo[bit] = c;
+        break;
+      }
+      v ^= value[bit];
+      c ^= combo[bit];
+    }
+  }
+  uint32_t need = target ^ base, choice = 0;
+  for (int bit = 31; bit >= 0; --bit) {
+    if (!((need >> bit) & 1)) continue;
+    if (!value[bit]) throw TestFail("crc forging failed");
+    need ^= value[bit];
+    choice ^= combo[bit];
+  }
+  for (int j = 0; j < 32; ++j)
+    if ((choice >> j) & 1) key.bytes[n - 4 + j / 8] ^= static_cast<uint8_t>(1u << (j % 8));
+  if (key_crc(key) != target) throw TestFail("crc forging failed");
+  return key;
+}
+
 }  // namespace tb

@@ -149,8 +149,9 @@ class Scoreboard {
     if (expected_.empty())
       throw TestFail(format("receipt 0x%016llx with no command outstanding", (unsigned long long)beat));
     compare(got, expected_.front().want);
+    for (auto& w : moves_)
+      if (w.command == expected_.front().command) w.end = cycle;
     epoch_low_ = std::max<uint32_t>(epoch_low_, got.epoch);
-    (void)cycle;
   }
 
   void receipt(uint64_t beat, bool last, uint64_t visible, uint64_t cycle) {
@@ -209,6 +210,8 @@ class Scoreboard {
   struct Stats {
     uint64_t results = 0, init_miss = 0, em_hits = 0, em_misses = 0, stash_hits = 0, em_errors = 0;
     uint64_t ambiguous_config = 0, ambiguous_init = 0;
+    // lookups of entries that a running chain moves, and those of them answered from the stash
+    uint64_t moving_lookups = 0, moving_stash = 0;
   };
   const Stats& stats() const { return stats_; }
 
@@ -218,6 +221,12 @@ class Scoreboard {
   struct Expected {
     kc::Receipt want;
     CommandPtr command;
+  };
+
+  struct MoveWindow {
+    CommandPtr command;
+    std::vector<kc::EmKey> keys;
+    uint64_t end = kNever;
   };
 
   struct ConfigWrite {
@@ -239,6 +248,8 @@ class Scoreboard {
     }
     command->answered = true;
     expected_.push_back({want, command});
+    const auto& moved = model_.last_trace().moved;
+    if (!moved.empty()) moves_.push_back({command, moved, kNever});
     epoch_sent_ = want.epoch;
     if (want.code == rc::kOk) ++tally_.ok_sent;
   }
@@ -271,6 +282,8 @@ class Scoreboard {
     in_flight_.clear();
     expected_.clear();
     config_log_.clear();
+    moves_.clear();
+    moving_.clear();
     recent_.clear();
     history_.clear();
     for (auto& p : profiles_) p = kc::Profile{};
@@ -312,7 +325,7 @@ class Scoreboard {
 
   std::string model_check(const InFlight& f, bool init, const kc::Record& got) {
     try {
-      return model_.check(f.lookup.pv, f.lookup.profile, init, got);
+      return model_.check(f.lookup.pv, f.lookup.profile, init, got, moving_);
     } catch (const std::exception& e) {
       throw TestFail(std::string("model check threw: ") + e.what());
     }
@@ -384,6 +397,22 @@ class Scoreboard {
       throw TestFail(format("init_miss %d, expected %d: ", got.init_miss, init_miss) + where);
     if (!got.init_miss) saw_clean_ = true;
 
+    // entries moved by a command whose run may overlap the lookup, from its first beat to its receipt
+    while (!moves_.empty() && moves_.front().end != kNever && moves_.front().end < f.accepted) moves_.pop_front();
+    moving_.clear();
+    for (const auto& w : moves_) {
+      const uint64_t start = w.command->first_beat;
+      if (start != kNever && f.accepted + kLatency >= start && f.accepted <= w.end)
+        moving_.insert(moving_.end(), w.keys.begin(), w.keys.end());
+    }
+    if (!moving_.empty() && !got.init_miss) {
+      const kc::EmKey key = kc::em_key(model_.profile(f.lookup.profile), f.lookup.pv);
+      if (std::find(moving_.begin(), moving_.end(), key) != moving_.end()) {
+        ++stats_.moving_lookups;
+        if (got.em_stash) ++stats_.moving_stash;
+      }
+    }
+
     // answer
     const std::string message = check_config(f, init_miss, got);
     if (!message.empty())
@@ -412,6 +441,8 @@ class Scoreboard {
   std::deque<InFlight> in_flight_;
   std::deque<Expected> expected_;
   std::deque<ConfigWrite> config_log_;
+  std::deque<MoveWindow> moves_;
+  std::vector<kc::EmKey> moving_;
   std::deque<std::pair<uint64_t, uint32_t>> recent_;
   std::deque<std::pair<uint64_t, Tally>> history_;
   std::vector<ReceiptLog> receipts_;

@@ -1,6 +1,8 @@
 #include "tb_tests.h"
 
 #include <algorithm>
+#include <cstdio>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -1209,18 +1211,27 @@ void stash_overflow(Env& env) {
   env.sb.on_result = [&](const InFlight&, const kc::Record& r) { stash_results += r.em_stash; };
   env.lookups(traffic_source(env, traffic), 1.0);
 
+  // codes the specification gives for the scenario; the receipts themselves are checked against the model
   auto expect_code = [&](const CommandPtr& command, uint8_t code, const std::string& what) {
     env.wait_commands();
     const auto& r = env.receipt_of(command);
     expect(r.want.code == code,
-           format("%s: model answers %u, the placement rule gives %u", what.c_str(), r.want.code, code));
+           format("%s: model answers %u, the specification gives %u", what.c_str(), r.want.code, code));
+  };
+  // a new key of a full family chains inside its own buckets until the bound, then rolls back
+  auto expect_rollback = [&](const CommandPtr& command, uint8_t code, const std::string& what) {
+    expect_code(command, code, what);
+    const kc::Trace& t = env.model.last_trace();
+    expect(t.chain && t.rolled_back && t.displacements == kc::kCuckooBoundMax && t.settles.empty(),
+           format("%s: the model ran %d displacements, rolled back %d", what.c_str(), t.displacements, t.rolled_back));
   };
 
-  // buckets first, then the 60 overflow entries
+  // buckets first, then the 60 overflow entries, each after a rolled-back chain
   std::vector<CommandPtr> bucketed;
   for (int i = 0; i < 16; ++i) bucketed.push_back(env.insert(narrow[i], 0x10000 + i));
   for (int i = 0; i < 8; ++i) bucketed.push_back(env.insert(wide[i], 0x20000 + i));
   for (const auto& command : bucketed) expect_code(command, rc::kOk, "filling the buckets");
+  expect(env.model.chain_stats().chains == 0, "a chain ran while the buckets had room");
   const uint64_t stash_before = stash_results;
   env.run(100);
   expect(stash_results == stash_before, "an entry in its bucket hit as a stash entry");
@@ -1231,28 +1242,337 @@ void stash_overflow(Env& env) {
     if (i < 20) stashed.push_back(env.insert(wide[8 + i], 0x40000 + i));
   }
   for (const auto& command : stashed) expect_code(command, rc::kOk, "filling the stash");
+  const kc::ChainStats& chains = env.model.chain_stats();
+  expect(chains.rollbacks == 60 && chains.successes == 0 && chains.displacements == 60u * kc::kCuckooBoundMax,
+         format("the model ran %llu chains with %llu rollbacks to fill the stash", (unsigned long long)chains.chains,
+                (unsigned long long)chains.rollbacks));
+  for (int i = 16; i < 56; ++i)
+    expect(env.model.locate(narrow[i]).stash, "a narrow key that overflowed is not in the stash");
   env.expect_reg(reg::kEmCount, 84, 0x1ffff);
   env.run(300);
   expect(stash_results > stash_before + 50, "no em_stash result from stashed entries");
 
-  // full
-  expect_code(env.insert(narrow[56], 1), rc::kTableFull, "narrow insert with the stash full");
-  expect_code(env.insert(wide[28], 2), rc::kTableFull, "wide insert with the stash full");
+  // full: new keys chain and fail, modifies never chain
+  expect_rollback(env.insert(narrow[56], 1), rc::kChainTooLong, "narrow insert with the stash full");
+  expect_rollback(env.insert(wide[28], 2), rc::kChainTooLong, "wide insert with the stash full");
   expect_code(env.insert(narrow[20], 3), rc::kTableFull, "modify of a stash entry with no room");
   expect_code(env.insert(narrow[3], 4), rc::kTableFull, "modify of a bucket entry with no room");
   expect_code(env.insert(wide[2], 5, true), rc::kTableFull, "modify of a wide bucket entry with no room");
+  expect(!env.model.last_trace().chain, "a modify ran a chain");
 
   // free one entry at a time
   expect_code(env.remove(narrow[30]), rc::kOk, "delete of a stash entry");
-  expect_code(env.insert(narrow[56], 6), rc::kOk, "insert into the freed stash entry");
-  expect_code(env.insert(wide[28], 7), rc::kTableFull, "wide insert after the stash refilled");
+  expect_rollback(env.insert(narrow[56], 6), rc::kOk, "insert into the freed stash entry");
+  expect_rollback(env.insert(wide[28], 7), rc::kChainTooLong, "wide insert after the stash refilled");
   expect_code(env.remove(narrow[5]), rc::kOk, "delete of a bucket entry");
   expect_code(env.insert(narrow[20], 8), rc::kOk, "modify of a stash entry with a bucket slot free");
   expect_code(env.remove(wide[10]), rc::kOk, "delete of a wide stash entry");
-  expect_code(env.insert(wide[28], 9), rc::kOk, "wide insert into the freed stash entry");
+  expect_rollback(env.insert(wide[28], 9), rc::kOk, "wide insert into the freed stash entry");
   env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
   env.run(300);
   env.sb.on_result = nullptr;
+}
+
+bool same_bucket(const kc::Bucket& a, const kc::Bucket& b) { return a.bank == b.bank && a.row == b.row; }
+
+// a random key with the bucket among its candidates and no other candidate among the avoided buckets
+bool find_key_sharing(Env& env, bool wide, const kc::Bucket& bucket, const std::vector<kc::Bucket>& avoid,
+                      kc::EmKey& found) {
+  for (int tries = 0; tries < 400000; ++tries) {
+    const kc::EmKey key = random_key(env.rng, wide);
+    bool has = false, clash = false;
+    for (const auto& c : kc::em_candidates(key, env.model.seed_a(), env.model.seed_b())) {
+      if (same_bucket(c, bucket)) {
+        has = true;
+        continue;
+      }
+      for (const auto& a : avoid) clash = clash || same_bucket(c, a);
+    }
+    if (has && !clash) {
+      found = key;
+      return true;
+    }
+  }
+  return false;
+}
+
+kc::EmKey key_sharing(Env& env, bool wide, const kc::Bucket& bucket, const std::vector<kc::Bucket>& avoid) {
+  kc::EmKey key;
+  if (!find_key_sharing(env, wide, bucket, avoid, key)) throw TestFail("no key found that shares the bucket");
+  return key;
+}
+
+// lookups at one per cycle, mostly of the entries that the last command's chain moves
+void moving_lookups(Env& env, const std::vector<kc::EmKey>& pool) {
+  const kc::Profile narrow = env.sb.profile(kNarrow), wide = env.sb.profile(kWide);
+  env.lookups(
+      [&env, pool, narrow, wide](Rng& rng, Lookup& out) {
+        const auto& moved = env.model.last_trace().moved;
+        const bool hot = !moved.empty() && rng.chance(0.9);
+        const kc::EmKey& key = hot ? moved[rng.range(0, moved.size() - 1)] : pool[rng.range(0, pool.size() - 1)];
+        out = lookup_for(key.wide ? kWide : kNarrow, key.wide ? wide : narrow, key, rng);
+        return true;
+      },
+      1.0);
+}
+
+size_t stash_entries(Env& env, const std::vector<kc::EmKey>& keys) {
+  size_t n = 0;
+  for (const auto& key : keys) n += env.model.locate(key).stash;
+  return n;
+}
+
+void print_chain_stats(Env& env) {
+  const kc::ChainStats& c = env.model.chain_stats();
+  std::printf("chains %llu (%llu placed, %llu rolled back), %llu displacements, longest %llu, %llu compactions; "
+              "%llu lookups of moving entries, %llu of them from the stash\n",
+              (unsigned long long)c.chains, (unsigned long long)c.successes, (unsigned long long)c.rollbacks,
+              (unsigned long long)c.displacements, (unsigned long long)c.longest, (unsigned long long)c.compactions,
+              (unsigned long long)env.sb.stats().moving_lookups, (unsigned long long)env.sb.stats().moving_stash);
+}
+
+// a tree of families that share buckets: a hub, one family on each hub bucket and one on each other bucket of
+// those, churned near capacity so that chains walk from family to family
+void cuckoo_moves(Env& env) {
+  env.start();
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.write_profile(kWide, em_profile(true, 20));
+  env.sink.set_ready(0.9);
+
+  std::vector<std::vector<kc::EmKey>> families;
+  std::vector<kc::Bucket> used;
+  auto add_family = [&](const kc::EmKey& base, int count) {
+    const auto c = kc::em_candidates(base, env.model.seed_a(), env.model.seed_b());
+    used.insert(used.end(), c.begin(), c.end());
+    families.push_back(same_crc_keys(base, count, env.rng));
+  };
+  add_family(random_key(env.rng, false), 24);
+  const auto hub = kc::em_candidates(families[0][0], env.model.seed_a(), env.model.seed_b());
+  for (int i = 0; i < 4; ++i) add_family(key_sharing(env, i & 1, hub[i], used), i & 1 ? 8 : 12);
+  for (int i = 1; i <= 4; ++i) {
+    const auto c = kc::em_candidates(families[i][0], env.model.seed_a(), env.model.seed_b());
+    // a bucket whose row is taken around it by other families may have no such key
+    for (const auto& outer : c) {
+      kc::EmKey base;
+      if (!same_bucket(outer, hub[i - 1]) && find_key_sharing(env, env.rng.chance(0.25), outer, used, base))
+        add_family(base, 12);
+    }
+  }
+  std::vector<kc::EmKey> all;
+  for (const auto& f : families) all.insert(all.end(), f.begin(), f.end());
+  moving_lookups(env, all);
+
+  auto run = [&](const CommandPtr& command) {
+    env.wait_commands();
+    env.run(env.rng.range(0, 30));
+    return env.receipt_of(command).want.code;
+  };
+
+  // the outer families first, then hub keys until their buckets overflow
+  for (size_t f = 5; f < families.size(); ++f)
+    for (size_t i = 0; i < families[f].size() / 2; ++i) env.insert(families[f][i], env.rng.u32(), env.rng.chance(0.2));
+  env.wait_commands();
+  for (size_t f = 1; f < 5; ++f)
+    for (size_t i = 0; i < families[f].size() / 2; ++i) run(env.insert(families[f][i], env.rng.u32()));
+  for (int i = 0; i < 12; ++i) run(env.insert(families[0][i], env.rng.u32()));
+
+  // churn near capacity: inserts that the model places after a chain come first, plain inserts only below 90%
+  // of the slots, and deletes open holes for the chains and keep the stash nearly empty
+  std::vector<kc::Bucket> buckets;
+  for (const auto& b : used)
+    if (std::none_of(buckets.begin(), buckets.end(), [&](const kc::Bucket& x) { return same_bucket(x, b); }))
+      buckets.push_back(b);
+  const size_t capacity = buckets.size() * 4;
+  for (int n = 0; n < 1000; ++n) {
+    std::vector<size_t> present, absent, stashed;
+    size_t slots = 0;
+    for (size_t i = 0; i < all.size(); ++i) {
+      const kc::Location where = env.model.locate(all[i]);
+      (where.found ? present : absent).push_back(i);
+      if (where.stash) stashed.push_back(i);
+      if (where.found && !where.stash) slots += all[i].wide ? 2 : 1;
+    }
+    if (stashed.size() > 6) {
+      run(env.remove(all[stashed[env.rng.range(0, stashed.size() - 1)]]));
+      continue;
+    }
+    int pick = -1, plain = -1;
+    for (int tries = 0; tries < 48 && pick < 0 && !absent.empty(); ++tries) {
+      const size_t i = absent[env.rng.range(0, absent.size() - 1)];
+      const kc::Trace t = env.model.trial(kc::cmd_em_insert(all[i], 1, false, 0));
+      if (t.chain && !t.rolled_back) pick = static_cast<int>(i);
+      if (!t.chain && !t.writes.empty()) plain = static_cast<int>(i);
+    }
+    if (pick < 0 && slots * 10 < capacity * 9) pick = plain;
+    if (env.rng.chance(0.1) && !present.empty())
+      run(env.insert(all[present[env.rng.range(0, present.size() - 1)]], env.rng.u32()));
+    else if (pick >= 0)
+      run(env.insert(all[pick], env.rng.u32(), env.rng.chance(0.2)));
+    else if (!present.empty())
+      run(env.remove(all[present[env.rng.range(0, present.size() - 1)]]));
+  }
+
+  // hub keys until chains roll back
+  for (size_t i = 0; i < families[0].size() && env.model.chain_stats().rollbacks < 3; ++i)
+    if (!env.model.locate(families[0][i]).found) run(env.insert(families[0][i], env.rng.u32()));
+  env.run(200);
+  print_chain_stats(env);
+
+  const kc::ChainStats& c = env.model.chain_stats();
+  expect(c.chains >= 60 && c.successes >= 40 && c.rollbacks >= 3 && c.displacements >= 400,
+         format("too few chains for the test to mean anything: %llu chains, %llu placed, %llu rolled back, %llu "
+                "displacements",
+                (unsigned long long)c.chains, (unsigned long long)c.successes, (unsigned long long)c.rollbacks,
+                (unsigned long long)c.displacements));
+  expect(env.sb.stats().moving_lookups > 10000,
+         format("only %llu lookups of moving entries", (unsigned long long)env.sb.stats().moving_lookups));
+}
+
+// the insert among the candidates whose chain under the bound has the wanted shape, with the lfsr advanced by
+// rolled-back chains of the trap key until one has
+size_t steer(Env& env, const std::vector<kc::EmKey>& candidates, const kc::EmKey& trap,
+             const std::function<bool(const kc::Trace&, size_t)>& wanted, const std::string& what) {
+  for (int burn = 0; burn < 400; ++burn) {
+    env.wait_commands();
+    for (size_t i = 0; i < candidates.size(); ++i)
+      if (wanted(env.model.trial(kc::cmd_em_insert(candidates[i], 1, false, 0)), i)) return i;
+    const auto burned = env.insert(trap, 1);
+    env.wait_commands();
+    expect(env.receipt_of(burned).want.code == rc::kChainTooLong, "the trap key did not fail with CHAIN_TOO_LONG");
+  }
+  throw TestFail("no state of the lfsr gave " + what);
+}
+
+void cuckoo_bound(Env& env) {
+  env.start();
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.write_profile(kWide, em_profile(true, 20));
+  auto set_bound = [&](uint32_t bound) {
+    env.wait_commands();
+    env.write(reg::kCuckooBound, bound);
+    env.expect_reg(reg::kCuckooBound, bound, 0x7f);
+    expect(env.model.cuckoo_bound() == static_cast<int>(bound), "the model did not take CUCKOO_BOUND");
+  };
+  auto code_of = [&](const CommandPtr& command) {
+    env.wait_commands();
+    env.run(env.rng.range(0, 20));
+    return env.receipt_of(command).want.code;
+  };
+  auto expect_trace = [&](uint8_t code, uint8_t want_code, bool placed, int displacements, const std::string& what) {
+    const kc::Trace& t = env.model.last_trace();
+    expect(code == want_code && t.displacements == displacements && (displacements == 0 || t.rolled_back == !placed),
+           format("%s: the model answers %u after %d displacements%s, the case needs %u after %d", what.c_str(), code,
+                  t.displacements, t.rolled_back ? " rolled back" : "", want_code, displacements));
+  };
+
+  // a stash filler, a trap family whose chains never end and escape families: 14 keys of their own
+  // with two neighbours in one bucket, whose other buckets have room
+  const auto filler = same_crc_keys(random_key(env.rng, false), 77, env.rng);
+  const auto trap = same_crc_keys(random_key(env.rng, false), 24, env.rng);
+  std::vector<kc::Bucket> used;
+  for (const auto* f : {&filler, &trap}) {
+    const auto c = kc::em_candidates((*f)[0], env.model.seed_a(), env.model.seed_b());
+    used.insert(used.end(), c.begin(), c.end());
+  }
+  std::vector<std::vector<kc::EmKey>> own, neighbours;
+  for (int j = 0; j < 8; ++j) {
+    own.push_back(same_crc_keys(random_key(env.rng, false), 24, env.rng));
+    const auto c = kc::em_candidates(own.back()[0], env.model.seed_a(), env.model.seed_b());
+    used.insert(used.end(), c.begin(), c.end());
+    neighbours.push_back(same_crc_keys(key_sharing(env, false, c[env.rng.range(0, 3)], used), 8, env.rng));
+    const auto n = kc::em_candidates(neighbours.back()[0], env.model.seed_a(), env.model.seed_b());
+    used.insert(used.end(), n.begin(), n.end());
+  }
+  std::vector<kc::EmKey> pool(trap.begin(), trap.end());
+  pool.insert(pool.end(), filler.begin(), filler.begin() + 24);
+  for (int j = 0; j < 8; ++j) {
+    pool.insert(pool.end(), own[j].begin(), own[j].begin() + 18);
+    pool.insert(pool.end(), neighbours[j].begin(), neighbours[j].end());
+  }
+  moving_lookups(env, pool);
+
+  // bound 0: no chain; the stash fills and a new key without room fails with TABLE_FULL
+  set_bound(0);
+  for (int i = 0; i < 76; ++i) env.insert(filler[i], env.rng.u32());
+  for (int i = 0; i < 16; ++i) env.insert(trap[i], env.rng.u32());
+  for (int j = 0; j < 8; ++j) {
+    for (const auto& key : neighbours[j]) env.insert(key, env.rng.u32());
+    for (int i = 0; i < 14; ++i) env.insert(own[j][i], env.rng.u32());
+  }
+  env.wait_commands();
+  expect(env.model.chain_stats().chains == 0 && stash_entries(env, filler) == 60 && env.model.lfsr() == kc::kLfsrReset,
+         "the tables were not filled as planned");
+  for (int j = 0; j < 8; ++j)
+    for (int i = 0; i < 14; ++i)
+      expect(!env.model.locate(own[j][i]).stash, "an escape family overflowed into the stash");
+  expect_trace(code_of(env.insert(filler[76], 1)), rc::kTableFull, false, 0, "bound 0, stash full");
+  expect_trace(code_of(env.insert(own[0][14], 1)), rc::kTableFull, false, 0, "bound 0, escape key");
+  expect_trace(code_of(env.insert(trap[16], 1)), rc::kTableFull, false, 0, "bound 0, trap key");
+  env.remove(filler[40]);
+  expect_trace(code_of(env.insert(trap[16], 2)), rc::kOk, false, 0, "bound 0, stash entry free");
+  expect(env.model.locate(trap[16]).stash && env.model.lfsr() == kc::kLfsrReset, "a chain ran with bound 0");
+  env.run(200);
+
+  size_t trap_next = 17;
+  size_t filler_next = 41;
+  std::vector<size_t> next_own(8, 14);
+  for (int bound : {1, 2, 64}) {
+    set_bound(bound);
+
+    // the trap key rolls back after exactly the bound
+    expect_trace(code_of(env.insert(trap[trap_next], 3)), rc::kChainTooLong, false, bound, "trap key");
+
+    // and takes the freed stash entry after the rollback
+    env.remove(filler[filler_next++]);
+    expect_trace(code_of(env.insert(trap[trap_next], 4)), rc::kOk, false, bound, "trap key, stash entry free");
+    expect(env.model.locate(trap[trap_next++]).stash, "the trap key is not in the stash");
+
+    std::vector<kc::EmKey> candidates;
+    for (int j = 0; j < 8; ++j) candidates.push_back(own[j][next_own[j]]);
+
+    // placed at the last displacement the bound allows, or after three or more with the largest bound
+    const int length = bound == 64 ? 3 : bound;
+    auto placed = [&](const kc::Trace& t) {
+      return t.chain && !t.rolled_back && (bound == 64 ? t.displacements >= length : t.displacements == bound);
+    };
+    size_t j = steer(
+        env, candidates, trap[trap_next], [&](const kc::Trace& t, size_t) { return placed(t); },
+        format("a chain placed after %d displacements", length));
+    const uint8_t code = code_of(env.insert(candidates[j], 5));
+    expect(code == rc::kOk && placed(env.model.last_trace()),
+           format("escape key: the model answers %u after %d displacements, the case needs a placement after %d",
+                  code, env.model.last_trace().displacements, length));
+    ++next_own[j];
+    if (bound == 64) continue;
+
+    // rolled back at the bound although one more displacement would have placed it
+    candidates.clear();
+    for (int k = 0; k < 8; ++k) candidates.push_back(own[k][next_own[k]]);
+    j = steer(
+        env, candidates, trap[trap_next],
+        [&](const kc::Trace& t, size_t i) {
+          if (!t.rolled_back || t.displacements != bound) return false;
+          const kc::Trace l = env.model.trial(kc::cmd_em_insert(candidates[i], 1, false, 0), bound + 1);
+          return l.chain && !l.rolled_back && l.displacements == bound + 1;
+        },
+        format("a chain that needs %d displacements", bound + 1));
+    expect_trace(code_of(env.insert(candidates[j], 7)), rc::kChainTooLong, false, bound, "escape key one short");
+    env.run(100);
+  }
+  // a 144-bit key in the trap's buckets, which hold 72-bit pairs only, has no eligible victim
+  const kc::EmKey lone = forge_crc(random_key(env.rng, true), key_crc(trap[0]));
+  expect(same_buckets(lone, trap[0], env.model.seed_a(), env.model.seed_b()), "the forged key has other buckets");
+  const uint16_t lfsr = env.model.lfsr();
+  expect_trace(code_of(env.insert(lone, 8)), rc::kChainTooLong, false, 0, "144-bit key with no eligible victim");
+  env.remove(filler[filler_next++]);
+  expect_trace(code_of(env.insert(lone, 9)), rc::kOk, false, 0, "144-bit key with no victim, stash entry free");
+  expect(env.model.locate(lone).stash && env.model.lfsr() == lfsr && env.model.last_trace().writes.empty(),
+         "a 144-bit key with no eligible victim changed a row");
+  env.run(100);
+
+  set_bound(0);
+  expect_trace(code_of(env.insert(own[7][next_own[7]], 6)), rc::kTableFull, false, 0, "bound 0 again");
+  print_chain_stats(env);
 }
 
 }  // namespace
@@ -1285,6 +1605,8 @@ const std::vector<TestCase>& test_cases() {
       {"rcpt_backpressure", rcpt_backpressure, 200000},
       {"counters", counters, 200000},
       {"stash_overflow", stash_overflow, 200000},
+      {"cuckoo_moves", cuckoo_moves, 400000},
+      {"cuckoo_bound", cuckoo_bound, 200000},
   };
   return cases;
 }
