@@ -69,7 +69,7 @@ known-issues list carries it.
      - A cuckoo move's stash copy is still live when the next command deletes the key, so one copy survives.
      - high
      - Every move copy is freed, one drain after the move, before the next command starts.
-     - Murphi model ``kc_commit.m``. Cuckoo moves not built yet.
+     - Murphi model ``kc_commit.m``, ``cuckoo_moves``, ``dv/unit/upd_em`` (every copy empty before the plan).
    * - DR-9
      - Hit and age updates and profile writes on single-port memories starve a hot flow's hit updates and never get
        a cycle for profile writes.
@@ -114,7 +114,7 @@ known-issues list carries it.
      - high
      - The stash is compared in the cycle after the bucket read, which sees the stash as it was at the read's clock
        edge, so stash and buckets form one snapshot.
-     - Murphi model ``kc_pipe.m`` (the earlier compare fails there). Top-level test waits for cuckoo moves.
+     - Murphi model ``kc_pipe.m`` (the earlier compare fails there), ``cuckoo_moves``.
    * - R2-3
      - The audit clears an uncorrectable route slot, but defaults copied from that route keep forwarding part of its
        range after the route is withdrawn.

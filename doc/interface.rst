@@ -406,6 +406,67 @@ commits or fails. While an entry is only in its copy, a lookup of it returns ``e
 entry that a command moves can take either value until the command's receipt. Compaction inside one row needs no
 copy. The hit and age bits of a slot are not changed by a move or a compaction.
 
+Rehash
+~~~~~~
+
+``REHASH`` moves every entry of one way to the buckets of a new seed in the background, while lookups and commands
+go on. A cursor walks the rows of the way in order, starting at row 0. Every slot carries a generation bit, and each
+way has a current generation, 0 after reset. While a rehash of way *w* runs, a key whose row in way *w* under the old
+seed is below the cursor is looked for in way *w* at the buckets of the new seed, in slots of the other generation.
+Every other key is looked for at the buckets of the old seed, in slots of the current generation. Lookups and commands
+apply the same rule, so an insert during a rehash goes where lookups will look for it, and a delete or a modify finds
+its key whether or not the key has moved. The other way is not affected, and entries in the stash are not rehashed
+(they are found by key).
+
+The rehash works on one row at a time, and only while no command is in progress. For the cursor row it:
+
+1. reads the row in the four banks of way *w*,
+2. writes a copy of every valid entry of the current generation, in the other generation, at its bucket under the new
+   seed, one entry after the other in bank order and then slot order,
+3. advances the cursor,
+4. waits a drain (22 cycles), and then empties the old slots of the row with one write per bank.
+
+A copy is placed by the rule of `Placement`_ restricted to the two buckets of way *w* at its new row (the first bank
+numbered first), without compaction and without a cuckoo chain. An uncorrectable slot is not copied and stays as it
+is. A row without an entry of the current generation advances the cursor without a drain. At the advance past row
+1,023 the way's seed becomes the new seed, the way's generation flips and the rehash ends, all at one clock edge. The
+old slots of row 1,023 are emptied a drain later.
+
+When a copy finds no room, the copies already written for the row are emptied, which no lookup can notice because the
+cursor has not passed the row. The rehash then pauses at that row with nothing of it moved. It resumes, with the whole
+row, after the next ``EM_DELETE`` answered ``OK``, and it pauses again if the row still does not fit.
+
+A command that arrives while a row is in progress waits until the row is finished, and the rehash starts no row while
+a command is in progress or while one of its notices waits to be sent. A rehash changes no lookup answer, commits
+nothing and leaves ``EPOCH`` and ``EM_COUNT`` unchanged. The hit and age bits of a copy's slots are cleared when the
+copy is written, so an entry's bits restart from zero when it moves, and the bits of the emptied old slots are left as
+they are.
+
+Receipts of a rehash
+^^^^^^^^^^^^^^^^^^^^
+
+The receipt of ``REHASH`` is sent when the command is accepted, with code ``OK`` and the current epoch. A ``REHASH``
+while a rehash runs or is paused is answered ``BAD_COMMAND`` and changes nothing.
+
+When the rehash ends or pauses, the block sends a notice. A notice is a receipt that answers no command: its opcode is
+``REHASH``, its cookie is that of the ``REHASH`` command that started the rehash, and its epoch is the current epoch.
+At the end its code is ``OK`` and ``info`` is 1,024. At a pause its code is ``TABLE_FULL`` and ``info`` is the row of
+the cursor. A notice leaves at the row boundary where it arises, after the receipt of every command that started
+before that boundary and before the receipt of every later command, a malformed one included. Notices are counted in
+``RECEIPTS`` but not in ``COMMANDS``, and they wait for room in the receipt queue like every receipt.
+
+What a model can check
+^^^^^^^^^^^^^^^^^^^^^^
+
+How many rows the rehash finishes between two commands depends on timing (receipt backpressure, maintenance grants
+and lookup traffic), so a reference model cannot tell where the entries placed during a rehash go. While a rehash
+runs, and until its end notice, a model must accept any placement that the rules above allow, including whether an
+insert or a modify goes to a bucket or to the stash, and an insert may then fail with ``TABLE_FULL`` or
+``CHAIN_TOO_LONG`` where the model found room, or the reverse. It can still check exactly that every lookup finds
+exactly the keys of the table of its epoch, with their results, that deletes are answered ``OK`` or ``NOT_FOUND`` as
+the model predicts, ``EM_COUNT``, the epochs of all receipts, and the order and cookies of the notices. A model that
+is told the cursor at which each command starts can replay the rehash row by row and predict every placement.
+
 Row writes
 ~~~~~~~~~~
 
@@ -483,8 +544,12 @@ Commands are sequences of 64-bit beats on ``s_axis_cmd``, the last one marked by
      - 0x30 to 0x32
      - 
      - Not built in the current release.
-   * - ``REHASH``, ``SET_SPLIT``, ``AUDIT``
-     - 0x40 to 0x42
+   * - ``REHASH``
+     - 0x40
+     - 1
+     - ``flags[0]`` way (0 for A, 1 for B), ``arg`` the new seed. Other flag bits are ignored. See `Rehash`_.
+   * - ``SET_SPLIT``, ``AUDIT``
+     - 0x41, 0x42
      - 
      - Not built in the current release.
 
@@ -502,8 +567,8 @@ it is full.
 Receipts
 --------
 
-Every command, malformed or not, gets exactly one receipt, and receipts leave in command order. A receipt is one beat
-with ``tlast`` set:
+Every command, malformed or not, gets exactly one receipt, and receipts leave in command order. A rehash also sends
+notices, which are receipts of their own (see `Receipts of a rehash`_). A receipt is one beat with ``tlast`` set:
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +591,7 @@ with ``tlast`` set:
      - Committed epoch after the command.
    * - ``info``
      - 15:0
-     - Reserved, zero.
+     - Zero, except in a rehash notice.
 
 .. list-table::
    :header-rows: 1
@@ -627,7 +692,8 @@ nothing. The slave handles one read and one write at a time, and accepts ``AW`` 
    * - 0x0008
      - ``STATUS``
      - RO
-     - Bit 0 ``init_done``, bit 1 ``busy`` (a command is in progress), bit 2 ``txn_open``, bit 3 ``rehash_active``,
+     - Bit 0 ``init_done``, bit 1 ``busy`` (a command is in progress), bit 2 ``txn_open``, bit 3 ``rehash_active`` (a
+       rehash runs or is paused),
        bit 4 ``cmd_empty`` (command queue empty), bit 5 ``rcpt_full`` (receipt queue full).
    * - 0x000C
      - ``EPOCH``
@@ -646,11 +712,17 @@ nothing. The slave handles one read and one write at a time, and accepts ``AW`` 
      - ``EM_COUNT``
      - RO
      - Bits 15:0 the number of EM entries, in buckets and stash, at the committed epoch.
+   * - 0x001C
+     - ``REHASH_STATUS``
+     - RO
+     - Bits 9:0 the cursor row, bit 16 the way under rehash, bit 17 ``paused``. The cursor reads 0 when no rehash is
+       active.
    * - 0x0020
      - ``EM_SEED_A``
      - RW
-     - Seed of way A. A write takes effect only while the EM table is empty and no command is in progress, and is
-       otherwise ignored. A read returns the seed in force.
+     - Seed of way A. A write takes effect only while the EM table is empty, no command is in progress and no rehash
+       is active, and is otherwise ignored. A read returns the seed in force, which a rehash of the way replaces at
+       its end.
    * - 0x0024
      - ``EM_SEED_B``
      - RW
@@ -856,6 +928,8 @@ Where requests meet
      - Not accepted until the internal reset has released; then as stated in `Clock and reset`_.
    * - A seed write and a command in progress
      - The write is ignored.
+   * - A command and a rehash row in progress
+     - The command starts when the row is finished. The rehash starts no row while a command is in progress.
    * - A read and a write on AXI4-Lite in the same cycle
      - Both are served. A read of the register being written returns either the old or the new value.
    * - A lookup stream and the update engine's table accesses

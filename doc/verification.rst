@@ -60,7 +60,13 @@ Top-level tests
    * - ``counters``
      - Counter snapshots against the harness's own counts.
    * - ``stash_overflow``
-     - Keys forced into the same four buckets until the stash fills and ``TABLE_FULL`` follows.
+     - Keys forced into the same four buckets, so that inserts chain, roll back and overflow into the stash until it
+       fills and ``CHAIN_TOO_LONG`` follows. Modifies with no room answer ``TABLE_FULL``.
+   * - ``cuckoo_moves``
+     - Families of keys that share buckets, kept near capacity so that inserts run chains and rollbacks, with lookups
+       at one per cycle of exactly the entries being moved.
+   * - ``cuckoo_bound``
+     - ``CUCKOO_BOUND`` at 0, 1, 2 and 64, with chains placed at exactly the bound and rolled back one move short.
 
 Planned tests
 -------------
@@ -69,7 +75,6 @@ These cases wait for the parts that later releases add. Each one checks a rule o
 :doc:`design_review`.
 
 * A fill run that starts after heavy route deletion in another VRF (R2-1). Today it runs in the allocator model only.
-* A lookup of an entry during every step of a cuckoo chain, with the stash compare at its fixed stage (R2-2).
 * An audit that clears an uncorrectable route slot whose route was copied into pivot defaults, then a delete of that
   route and lookups across its range (R2-3).
 * ACL layouts of unequal groups, such as 15 groups of 200 rules and one of 1,096 (R2-4).
