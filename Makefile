@@ -90,3 +90,4 @@ mutants-draw:
 
 clean:
 	rm -rf $(BUILD)
+include dv/cov/coverage.mk

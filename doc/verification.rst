@@ -102,3 +102,74 @@ from the units' RTL, half of them on control lines, each with the tests that mus
 each fault to a copy of the tree, builds it and runs its tests there. A fault that builds and is not caught fails the
 target unless ``dv/mutants/waivers.tsv`` waives it with a reason. Rows are never redrawn. Later draws only add rows
 for units whose tests have just started to pass.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level harness and the unit testbenches again with Verilator line and branch
+coverage and with the cover properties of the checkers (``--coverage-line --coverage-user``, no toggle coverage).
+It runs the cases of ``make test`` through ``dv/run_tests.sh``, each into its own data file, merges the files with
+``verilator_coverage`` and reports every module under ``rtl/``. The checkers in ``rtl/chk`` and the testbenches are
+not counted. Results are placed in ``$(BUILD)/coverage``: the merged data ``merged.dat`` and its lcov form
+``merged.info``, annotated sources in ``annotate/``, the report ``report.txt`` and the uncovered points with their
+source lines in ``uncovered.txt``.
+
+The figures count Verilator's coverage points. A line point stands for one block of procedural statements or one
+case item, and a branch point for one arm of an ``if`` or of a conditional operator. Continuous assignments carry no
+points. A point is covered when any run of any build reaches it, so the unit testbenches and the parameterizations of
+a module add up. The target fails when lines or branches fall below 90 %, when a cover property is never hit, when
+a run fails, or when an exclusion matches no point or a point that was reached.
+
+``dv/cov/exclusions`` lists code that cannot run, each entry with its file, line or line range, optionally the kind
+of point (such as ``cond_else``) and the reason. It holds constant functions that run only during elaboration, arms
+fixed by a parameter or by an input tied off in the only instance, and defaults of full state cases. The entries for
+tied-off inputs must be removed when the feature behind them is built. Note that Verilator never counts a case item
+whose only statement is a ``return``, so the items of ``settle_state`` in ``kc_em_stash`` show as uncovered although
+they run.
+
+The last measurement, with 27 points excluded, gave the figures below. Every module not listed reaches 100 % of its
+lines and branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Module
+     - Lines
+     - Branches
+     - Open points
+   * - ``kc_em_lkp``
+     - 100 % (27/27)
+     - 98.1 % (51/52)
+     - Lookup during a rehash
+   * - ``kc_em_stash``
+     - 85.0 % (17/20)
+     - 100 % (15/15)
+     - ``return`` case items
+   * - ``kc_host_regs``
+     - 95.7 % (89/93)
+     - 95.6 % (65/68)
+     - Unmapped addresses, register reads
+   * - ``kc_tmem``
+     - 100 % (15/15)
+     - 90.9 % (20/22)
+     - ECC count saturation
+   * - ``kc_upd_ctrl``
+     - 98.6 % (68/69)
+     - 98.2 % (112/114)
+     - Settle held by the bank
+   * - ``kc_upd_em_seq``
+     - 100 % (39/39)
+     - 98.7 % (77/78)
+     - Bound clamp
+   * - ``kc_upd_rehash``
+     - 92.4 % (73/79)
+     - 95.2 % (80/84)
+     - Rehash undo
+   * - Total
+     - 97.7 % (583/597)
+     - 98.4 % (796/809)
+     - 13 branches, 14 lines
+
+Ten of the eleven cover properties are hit. ``c_settle_wait_bank`` in ``kc_upd_em_chk`` is not, which matches the
+uncovered settle wait in ``kc_upd_ctrl``.

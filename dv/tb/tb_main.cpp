@@ -89,6 +89,11 @@ int main(int argc, char** argv) {
       } catch (const std::exception& e) {
         failure = std::string("exception: ") + e.what();
       }
+#if VM_COVERAGE
+      // the counters live in the model, so write before env is destroyed
+      const std::string coverage_file = context->coveragep()->defaultFilename();
+      context->coveragep()->write(names.size() > 1 ? coverage_file + "." + name : coverage_file);
+#endif
       cycles = env.cycle();
     } catch (const std::exception& e) {
       failure = std::string("setup: ") + e.what();
