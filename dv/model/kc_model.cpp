@@ -200,6 +200,14 @@ std::vector<uint64_t> cmd_em_delete(const EmKey& key, uint16_t cookie) {
   return em_beats(kEmDelete, uint8_t(key.wide), cookie, 0, key);
 }
 
+std::vector<uint64_t> cmd_rehash(int way, uint32_t seed, uint16_t cookie) {
+  return {uint64_t(kRehash) << 56 | uint64_t(way & 1) << 48 | uint64_t(cookie) << 32 | seed};
+}
+
+bool is_notice(const Receipt& r) {
+  return r.opcode == kRehash && (r.code == kTableFull || (r.code == kOk && r.info != 0));
+}
+
 uint32_t crc32c(const uint8_t* data, size_t len) {
   static const auto table = [] {
     std::array<uint32_t, 256> t{};
@@ -325,6 +333,11 @@ void Model::reset() {
   lfsr_ = kLfsrReset;
   trace_ = Trace{};
   chain_stats_ = ChainStats{};
+  loose_ = false;
+  loose_start_ = 0;
+  logical_.clear();
+  loose_history_.clear();
+  rehash_ = Rehash{};
 }
 
 void Model::set_profile(int index, const Profile& p) {
@@ -367,7 +380,7 @@ void Model::arm_injection(int table, int slot, bool double_bit, int bit_a, int b
   injection_ = Injection{true, table, slot, double_bit, bit_a, bit_b};
 }
 
-Receipt Model::command(const std::vector<uint64_t>& beats) {
+Receipt Model::command(const std::vector<uint64_t>& beats, const Receipt* seen) {
   Receipt r;
   uint64_t head = beats.empty() ? 0 : beats[0];
   r.opcode = head >> 56;
@@ -378,7 +391,19 @@ Receipt Model::command(const std::vector<uint64_t>& beats) {
   EmKey key;
   trace_ = Trace{};
   if ((r.opcode == kEmInsert || r.opcode == kEmDelete) && decode_key(beats, key)) {
-    r.code = em_command(r.opcode == kEmInsert, key, head & 0xFFFFFF, head >> 49 & 1);
+    if (loose_)
+      r.code = loose_command(r.opcode == kEmInsert, key, head & 0xFFFFFF, head >> 49 & 1, seen);
+    else
+      r.code = em_command(r.opcode == kEmInsert, key, head & 0xFFFFFF, head >> 49 & 1);
+  }
+
+  // rehash, accepted at once and run in the background
+  if (r.opcode == kRehash && beats.size() == 1 && !rehash_.active) {
+    r.code = kOk;
+    if (!dry_) {
+      if (!loose_) enter_loose();
+      rehash_ = Rehash{true, false, int(head >> 48 & 1), uint32_t(head), r.cookie, 0};
+    }
   }
   trace_.code = r.code;
   r.epoch = epoch();
@@ -732,6 +757,7 @@ void Model::retire_before(uint16_t stamp) {
   if (!internal_epoch(stamp, number)) return;
   oldest_ = number;
   while (!history_.empty() && history_.front().number < oldest_) history_.pop_front();
+  while (!loose_history_.empty() && loose_history_.front().number <= oldest_) loose_history_.pop_front();
 }
 
 const Model::EpochLog* Model::log_of(uint64_t number) const {
@@ -832,6 +858,18 @@ std::string Model::check(const Pv& pv, int profile_index, bool init_miss, const 
                          const std::vector<EmKey>& moving) const {
   uint64_t number = 0;
   if (!internal_epoch(got.epoch, number)) return "epoch " + hex(got.epoch) + " is retired or not committed";
+  const Profile& profile = profiles_[profile_index & 63];
+  if (loose_ && number >= loose_start_) {
+    Record want = base_record(pv, profile_index, got.epoch, init_miss);
+    LooseEntry entry;
+    if (!init_miss && profile.em_enable && loose_find(em_key(profile, pv), number, entry)) {
+      want.em_hit = true;
+      want.em_result = entry.result;
+      want.em_stash = got.em_stash;
+    }
+    if (got == want) return "";
+    return "epoch " + hex(got.epoch) + " profile " + std::to_string(profile_index) + ": " + diff(got, want);
+  }
   Record want = expected(pv, profile_index, got.epoch, init_miss);
   const Profile& p = profiles_[profile_index & 63];
   bool either = !init_miss && p.em_enable && std::find(moving.begin(), moving.end(), em_key(p, pv)) != moving.end();
@@ -863,7 +901,7 @@ std::string Model::check(const Pv& pv, int profile_index, bool init_miss, const 
 
 std::pair<int, int> Model::lookup_ecc_counts(const Pv& pv, int profile_index, uint16_t epoch) const {
   const Profile& p = profiles_[profile_index & 63];
-  if (!p.em_enable) return {0, 0};
+  if (!p.em_enable || loose_) return {0, 0};
   View v = view(em_key(p, pv), checked_epoch(epoch));
   std::pair<int, int> counts{0, 0};
   for (const Slot& x : v.slots) {
@@ -876,7 +914,7 @@ std::pair<int, int> Model::lookup_ecc_counts(const Pv& pv, int profile_index, ui
 std::array<int, 4> Model::lookup_ecc_bounds(const Pv& pv, int profile_index, uint16_t epoch) const {
   std::array<int, 4> bounds{};
   const Profile& p = profiles_[profile_index & 63];
-  if (!p.em_enable) return bounds;
+  if (!p.em_enable || loose_) return bounds;
   uint64_t number = checked_epoch(epoch);
   auto states = row_states(view(em_key(p, pv), number), number);
   for (auto& options : states) {
@@ -899,6 +937,11 @@ std::array<int, 4> Model::lookup_ecc_bounds(const Pv& pv, int profile_index, uin
 
 Location Model::locate(const EmKey& key) const {
   Location where;
+  LooseEntry entry;
+  if (loose_) {
+    if (loose_find(key, current_, entry)) where = Location{true, false, -1, -1, -1, -1, entry.result, entry.is_static};
+    return where;
+  }
   uint8_t head = key.wide ? kWideHead : kNarrow;
   for (const Bucket& bucket : em_candidates(key, seed_a_, seed_b_)) {
     for (int s = 0; s < kSlots; ++s) {
@@ -914,6 +957,99 @@ Location Model::locate(const EmKey& key) const {
     }
   }
   return where;
+}
+
+Model::LooseKey Model::loose_key(const EmKey& key) {
+  LooseKey k{};
+  k[0] = key.wide;
+  std::copy(key.bytes.begin(), key.bytes.begin() + (key.wide ? 18 : 9), k.begin() + 1);
+  return k;
+}
+
+// the committed table becomes a plain map; the slot arrays stay as they are for older epochs
+void Model::enter_loose() {
+  loose_ = true;
+  loose_start_ = current_;
+  logical_.clear();
+  loose_history_.clear();
+  auto add = [&](const Slot& x) {
+    if (x.kind != kNarrow && x.kind != kWideHead) return;
+    EmKey key;
+    key.wide = x.kind == kWideHead;
+    key.bytes = x.key;
+    logical_[loose_key(key)] = LooseEntry{x.result, x.is_static};
+  };
+  for (const Slot& x : slots_) add(x);
+  for (const Slot& x : stash_) add(x);
+  count_ = logical_.size();
+}
+
+bool Model::loose_find(const EmKey& key, uint64_t number, LooseEntry& out) const {
+  const LooseKey k = loose_key(key);
+  auto found = logical_.find(k);
+  bool present = found != logical_.end();
+  if (present) out = found->second;
+  for (auto it = loose_history_.rbegin(); it != loose_history_.rend() && it->number > number; ++it) {
+    if (it->key != k) continue;
+    present = it->present;
+    out = it->old;
+  }
+  return present;
+}
+
+// deletes are exact; an insert or a modify may fail where the model would find room
+uint8_t Model::loose_command(bool insert, const EmKey& key, uint32_t result, bool is_static, const Receipt* seen) {
+  const LooseKey k = loose_key(key);
+  auto found = logical_.find(k);
+  const bool present = found != logical_.end();
+  if (!insert && !present) return kNotFound;
+  const LooseEntry entry{result & 0xFFFFFF, is_static};
+  if (insert && present && found->second.result == entry.result && found->second.is_static == is_static) return kOk;
+  if (insert && seen) {
+    const uint8_t failure = !present && bound_ > 0 ? kChainTooLong : kTableFull;
+    if (seen->code == failure) return failure;
+  }
+  if (dry_) return kOk;
+
+  LooseLog log;
+  log.number = current_ + 1;
+  log.key = k;
+  log.present = present;
+  if (present) log.old = found->second;
+  loose_history_.push_back(log);
+  if (insert)
+    logical_[k] = entry;
+  else
+    logical_.erase(found);
+  count_ = logical_.size();
+  ++current_;
+  history_.push_back(EpochLog{current_, {}, {}});
+
+  // a paused rehash tries its row again after a delete
+  if (!insert) rehash_.paused = false;
+  return kOk;
+}
+
+std::string Model::notice(const Receipt& got) {
+  const bool end = got.code == kOk;
+  if (!rehash_.active) return "a rehash notice with no rehash running";
+  if (got.cookie != rehash_.cookie)
+    return "rehash notice cookie " + hex(got.cookie) + ", the rehash was started by " + hex(rehash_.cookie);
+  if (got.epoch != epoch()) return "rehash notice epoch " + hex(got.epoch) + ", expected " + hex(epoch());
+  if (end && got.info != kRehashEndInfo) return "rehash end notice info " + hex(got.info) + ", expected 0x400";
+  if (end && rehash_.paused) return "rehash end notice while the rehash is paused and no delete has freed a slot";
+  if (!end && (got.info >= kRows || got.info < rehash_.cursor))
+    return "rehash pause notice at row " + std::to_string(got.info) + ", the cursor was at least at row " +
+           std::to_string(rehash_.cursor);
+  if (!end && rehash_.paused) return "a second rehash pause notice with no delete in between";
+  if (end) {
+    (rehash_.way ? seed_b_ : seed_a_) = rehash_.seed;
+    rehash_ = Rehash{};
+    return "";
+  }
+  rehash_.paused = true;
+  rehash_.cursor = got.info;
+  return "";
 }
 
 }  // namespace kc

@@ -22,7 +22,8 @@ constexpr int kCodewordBits = 111;
 constexpr int kCuckooBoundMax = 64;
 constexpr uint16_t kLfsrReset = 0xACE1;
 
-enum Opcode : uint8_t { kEmInsert = 0x10, kEmDelete = 0x11 };
+enum Opcode : uint8_t { kEmInsert = 0x10, kEmDelete = 0x11, kRehash = 0x40 };
+constexpr uint16_t kRehashEndInfo = 1024;
 enum Code : uint8_t {
   kOk = 0,
   kTableFull = 1,
@@ -97,6 +98,9 @@ struct Receipt {
 
 std::vector<uint64_t> cmd_em_insert(const EmKey& key, uint32_t result, bool is_static, uint16_t cookie);
 std::vector<uint64_t> cmd_em_delete(const EmKey& key, uint16_t cookie);
+std::vector<uint64_t> cmd_rehash(int way, uint32_t seed, uint16_t cookie);
+// a receipt that answers no command
+bool is_notice(const Receipt& r);
 
 uint32_t crc32c(const uint8_t* data, size_t len);
 uint32_t hash_mix(uint32_t x);
@@ -175,7 +179,16 @@ class Model {
   // what the command would do, with the model left unchanged; bound -1 keeps CUCKOO_BOUND
   Trace trial(const std::vector<uint64_t>& beats, int bound = -1);
   const ChainStats& chain_stats() const { return chain_stats_; }
-  Receipt command(const std::vector<uint64_t>& beats);
+  // seen is the block's receipt; after a rehash has started, the model takes its outcome wherever the
+  // placement is no longer predictable, so loose() commands are given one
+  Receipt command(const std::vector<uint64_t>& beats, const Receipt* seen = nullptr);
+  // a rehash notice, applied when it is valid; returns what is wrong with it
+  std::string notice(const Receipt& got);
+  bool loose() const { return loose_; }
+  bool rehash_active() const { return rehash_.active; }
+  bool rehash_paused() const { return rehash_.paused; }
+  int rehash_way() const { return rehash_.way; }
+  uint16_t rehash_cookie() const { return rehash_.cookie; }
   void arm_injection(int table, int slot, bool double_bit, int bit_a, int bit_b);
   bool injection_armed() const { return injection_.armed; }
   Record expected(const Pv& pv, int profile_index, uint16_t epoch, bool init_miss) const;
@@ -270,6 +283,36 @@ class Model {
   std::array<std::vector<RowErr>, 4> row_states(const View& v, uint64_t number) const;
   Record base_record(const Pv& pv, int profile_index, uint16_t epoch, bool init_miss) const;
   static void answer(const View& v, const std::array<RowErr, 4>& errs, const EmKey& key, Record& r);
+
+  // logical table once placement is unknown: key with its width byte first
+  using LooseKey = std::array<uint8_t, 19>;
+  struct LooseEntry {
+    uint32_t result = 0;
+    bool is_static = false;
+  };
+  struct LooseLog {
+    uint64_t number = 0;
+    LooseKey key{};
+    bool present = false;
+    LooseEntry old;
+  };
+  struct Rehash {
+    bool active = false, paused = false;
+    int way = 0;
+    uint32_t seed = 0;
+    uint16_t cookie = 0;
+    int cursor = 0;
+  };
+  static LooseKey loose_key(const EmKey& key);
+  void enter_loose();
+  uint8_t loose_command(bool insert, const EmKey& key, uint32_t result, bool is_static, const Receipt* seen);
+  bool loose_find(const EmKey& key, uint64_t number, LooseEntry& out) const;
+
+  bool loose_ = false;
+  uint64_t loose_start_ = 0;
+  std::map<LooseKey, LooseEntry> logical_;
+  std::deque<LooseLog> loose_history_;
+  Rehash rehash_;
 
   std::array<Profile, 64> profiles_;
   std::array<RangeCfg, 16> ranges_;

@@ -822,6 +822,60 @@ void test_failed_chain() {
 
 }  // namespace
 
+void test_rehash() {
+  Model model;
+  identity_profiles(model);
+  EmKey a = family(1), b = family(2);
+  EXPECT(insert(model, a, 0x10) == kOk);
+  Receipt r = model.command(cmd_rehash(0, 0x1234, 0x77));
+  EXPECT(r.code == kOk && r.epoch == 1 && r.info == 0 && model.rehash_active() && model.loose());
+  EXPECT(model.command(cmd_rehash(1, 0, 0x78)).code == kBadCommand);
+  EXPECT(model.command({cmd_rehash(0, 0, 0x79)[0], 0}).code == kBadCommand);
+
+  // an insert takes the block's failure code, never a code the rules rule out
+  Receipt seen;
+  seen.code = kChainTooLong;
+  EXPECT(model.command(cmd_em_insert(b, 0x20, false, 1), &seen).code == kChainTooLong && model.epoch() == 1);
+  seen.code = kTableFull;
+  EXPECT(model.command(cmd_em_insert(b, 0x20, false, 2), &seen).code == kOk && model.epoch() == 2);
+  EXPECT(model.command(cmd_em_insert(a, 0x11, false, 3), &seen).code == kTableFull && model.epoch() == 2);
+  EXPECT(model.command(cmd_em_delete(family(3), 4), &seen).code == kNotFound && model.em_count() == 2);
+
+  // lookups answer from the epoch, with either stash value
+  Record hit = model.expected(pv_of(b), 1, 2, false);
+  hit.em_hit = true;
+  hit.em_result = 0x20;
+  EXPECT(model.check(pv_of(b), 1, false, hit).empty());
+  hit.em_stash = true;
+  EXPECT(model.check(pv_of(b), 1, false, hit).empty());
+  hit.epoch = 1;
+  EXPECT(!model.check(pv_of(b), 1, false, hit).empty());
+  hit.em_result = 0x21;
+  hit.epoch = 2;
+  EXPECT(!model.check(pv_of(b), 1, false, hit).empty());
+
+  // notices
+  Receipt notice;
+  notice.opcode = kRehash;
+  notice.cookie = 0x77;
+  notice.epoch = 2;
+  notice.code = kTableFull;
+  notice.info = 5;
+  EXPECT(is_notice(notice) && model.notice(notice).empty() && model.rehash_paused());
+  EXPECT(!model.notice(notice).empty());
+  EXPECT(model.command(cmd_em_delete(a, 5)).code == kOk && !model.rehash_paused() && model.em_count() == 1);
+  notice.epoch = 3;
+  notice.info = 4;
+  EXPECT(!model.notice(notice).empty());
+  notice.code = kOk;
+  notice.info = kRehashEndInfo;
+  notice.cookie = 0x78;
+  EXPECT(!model.notice(notice).empty());
+  notice.cookie = 0x77;
+  EXPECT(model.notice(notice).empty() && !model.rehash_active() && model.seed_a() == 0x1234);
+  EXPECT(model.command(cmd_rehash(1, 0x55, 0x7a)).code == kOk && model.rehash_way() == 1);
+}
+
 int main() {
   test_hash();
   test_encoding();
@@ -835,6 +889,7 @@ int main() {
   test_malformed();
   test_epochs();
   test_injection();
+  test_rehash();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

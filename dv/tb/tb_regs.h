@@ -14,6 +14,7 @@ constexpr uint16_t kEpoch = KC_REG_EPOCH;
 constexpr uint16_t kIrqStatus = KC_REG_IRQ_STATUS;
 constexpr uint16_t kIrqMask = KC_REG_IRQ_MASK;
 constexpr uint16_t kEmCount = KC_REG_EM_COUNT;
+constexpr uint16_t kRehashStatus = KC_REG_REHASH_STATUS;
 constexpr uint16_t kEmSeedA = KC_REG_EM_SEED_A;
 constexpr uint16_t kEmSeedB = KC_REG_EM_SEED_B;
 constexpr uint16_t kCuckooBound = KC_REG_CUCKOO_BOUND;
@@ -43,6 +44,9 @@ constexpr uint32_t kStatusBusy = KC_STATUS_BUSY_MASK;
 constexpr uint32_t kStatusTxnOpen = KC_STATUS_TXN_OPEN_MASK;
 constexpr uint32_t kStatusRehash = KC_STATUS_REHASH_MASK;
 constexpr uint32_t kStatusCmdEmpty = KC_STATUS_CMD_EMPTY_MASK;
+constexpr uint32_t kRehashCursor = KC_REHASH_CURSOR_MASK;
+constexpr uint32_t kRehashWayB = KC_REHASH_WAY_MASK;
+constexpr uint32_t kRehashPaused = KC_REHASH_PAUSED_MASK;
 constexpr uint32_t kStatusRcptFull = KC_STATUS_RCPT_FULL_MASK;
 
 // irq bits

@@ -145,9 +145,19 @@ class Scoreboard {
   // a receipt is compared as soon as it shows, and its epoch then bounds later stamps
   void receipt_visible(uint64_t beat, uint64_t cycle) {
     const kc::Receipt got = kc::Receipt::unpack(beat);
+    head_notice_ = kc::is_notice(got);
+    if (head_notice_) {
+      const std::string error = model_.notice(got);
+      if (!error.empty()) throw TestFail(format("cycle %llu: ", (unsigned long long)cycle) + error);
+      notices_.push_back({got, cycle});
+      if (on_notice) on_notice(got);
+      epoch_low_ = std::max<uint32_t>(epoch_low_, got.epoch);
+      return;
+    }
     if (expected_.empty()) answer_early();
     if (expected_.empty())
       throw TestFail(format("receipt 0x%016llx with no command outstanding", (unsigned long long)beat));
+    if (expected_.front().deferred) resolve(expected_.front(), got);
     compare(got, expected_.front().want);
     for (auto& w : moves_)
       if (w.command == expected_.front().command) w.end = cycle;
@@ -157,6 +167,12 @@ class Scoreboard {
   void receipt(uint64_t beat, bool last, uint64_t visible, uint64_t cycle) {
     const kc::Receipt got = kc::Receipt::unpack(beat);
     if (!last) throw TestFail(format("receipt 0x%016llx without tlast", (unsigned long long)beat));
+    if (head_notice_) {
+      head_notice_ = false;
+      if (got.code < rc::kCodes) ++tally_.receipts[got.code];
+      receipts_.push_back({got, got, nullptr, visible, cycle});
+      return;
+    }
     if (expected_.empty())
       throw TestFail(format("receipt 0x%016llx with no command outstanding", (unsigned long long)beat));
     Expected e = expected_.front();
@@ -188,8 +204,20 @@ class Scoreboard {
   }
   const Tally& tally() const { return tally_; }
 
-  bool idle() const { return in_flight_.empty() && expected_.empty(); }
-  bool lookups_idle() const { return in_flight_.empty(); }
+  bool idle() const { return in_flight_.empty() && expected_.empty() && parked_.empty(); }
+  bool lookups_idle() const { return in_flight_.empty() && parked_.empty(); }
+
+  // rehash notices in arrival order, with the cycle each one showed
+  struct Notice {
+    kc::Receipt receipt;
+    uint64_t cycle = 0;
+  };
+  const std::vector<Notice>& notices() const { return notices_; }
+  const Notice* find_notice(uint16_t cookie, uint8_t code) const {
+    for (const auto& n : notices_)
+      if (n.receipt.cookie == cookie && n.receipt.code == code) return &n;
+    return nullptr;
+  }
   size_t receipts_outstanding() const { return expected_.size(); }
   const std::vector<ReceiptLog>& receipts() const { return receipts_; }
   const ReceiptLog* find_receipt(uint16_t cookie) const {
@@ -203,6 +231,9 @@ class Scoreboard {
 
   // ecc counts per the model, off by default because it walks the candidate rows
   void track_ecc(bool on) { track_ecc_ = on; }
+
+  // optional observer of every rehash notice, called with the model at the notice's row boundary
+  std::function<void(const kc::Receipt&)> on_notice;
 
   // optional observer of every checked result
   std::function<void(const InFlight&, const kc::Record&)> on_result;
@@ -221,6 +252,15 @@ class Scoreboard {
   struct Expected {
     kc::Receipt want;
     CommandPtr command;
+    bool deferred = false;
+  };
+
+  // a result whose epoch the model has not reached, checked once the receipt that commits it is seen
+  struct Parked {
+    InFlight f;
+    kc::Record got;
+    bool init_miss = false;
+    std::string where;
   };
 
   struct MoveWindow {
@@ -240,6 +280,14 @@ class Scoreboard {
   enum class Era { kOld, kNew, kEither };
 
   void apply(const CommandPtr& command) {
+    // once a rehash has started, the model takes each command's outcome from its receipt
+    if (model_.loose()) {
+      command->answered = true;
+      expected_.push_back({kc::Receipt{}, command, true});
+      ++open_commits_;
+      epoch_sent_ = static_cast<uint16_t>(model_.epoch() + open_commits_);
+      return;
+    }
     kc::Receipt want;
     try {
       want = model_.command(command->beats);
@@ -265,8 +313,40 @@ class Scoreboard {
     if (opcode == op::kEmInsert || opcode == op::kEmDelete) known = ((head >> 48) & 1) ? 4 : 3;
     if (command->beats.size() < known || command->accepted < known) return;
     apply(command);
-    if (expected_.back().want.code != rc::kBadCommand)
+    if (!expected_.back().deferred && expected_.back().want.code != rc::kBadCommand)
       throw TestFail("a receipt came before tlast for a command the model accepts");
+  }
+
+  void resolve(Expected& e, const kc::Receipt& got) {
+    try {
+      e.want = model_.command(e.command->beats, &got);
+    } catch (const std::exception& error) {
+      throw TestFail(std::string("model rejected a command: ") + error.what());
+    }
+    e.deferred = false;
+    --open_commits_;
+    epoch_sent_ = static_cast<uint16_t>(model_.epoch() + open_commits_);
+    if (e.want.code == rc::kOk) ++tally_.ok_sent;
+    if (e.command->accepted < e.command->beats.size() && e.want.code != rc::kBadCommand)
+      throw TestFail("a receipt came before tlast for a command the model accepts");
+    check_parked();
+  }
+
+  // epochs ahead of the model by less than half the range are not committed yet
+  bool ahead(uint16_t epoch) const {
+    const uint16_t gap = static_cast<uint16_t>(epoch - model_.epoch());
+    return gap != 0 && gap < 0x8000;
+  }
+
+  void check_parked() {
+    while (!parked_.empty() && !ahead(parked_.front().got.epoch)) {
+      const Parked p = parked_.front();
+      parked_.pop_front();
+      const std::string message = model_check(p.f, p.init_miss, p.got);
+      if (!message.empty())
+        throw TestFail("result differs from the model: " + message + " (" + p.where + ", got " +
+                       kc::to_string(p.got) + ")");
+    }
   }
 
   static void compare(const kc::Receipt& got, const kc::Receipt& want) {
@@ -284,6 +364,10 @@ class Scoreboard {
     config_log_.clear();
     moves_.clear();
     moving_.clear();
+    parked_.clear();
+    notices_.clear();
+    head_notice_ = false;
+    open_commits_ = 0;
     recent_.clear();
     history_.clear();
     for (auto& p : profiles_) p = kc::Profile{};
@@ -414,7 +498,11 @@ class Scoreboard {
     }
 
     // answer
-    const std::string message = check_config(f, init_miss, got);
+    if (!got.init_miss && (ahead(got.epoch) || !parked_.empty())) {
+      if (!config_log_.empty()) throw TestFail("a profile write overlaps a rehash, which the checker cannot follow");
+      parked_.push_back({f, got, init_miss, where});
+    }
+    const std::string message = parked_.empty() ? check_config(f, init_miss, got) : "";
     if (!message.empty())
       throw TestFail("result differs from the model: " + message + " (" + where + ", got " + kc::to_string(got) + ")");
 
@@ -446,6 +534,10 @@ class Scoreboard {
   std::deque<std::pair<uint64_t, uint32_t>> recent_;
   std::deque<std::pair<uint64_t, Tally>> history_;
   std::vector<ReceiptLog> receipts_;
+  std::deque<Parked> parked_;
+  std::vector<Notice> notices_;
+  bool head_notice_ = false;
+  uint32_t open_commits_ = 0;
   std::array<kc::Profile, 64> profiles_;
   std::array<kc::RangeCfg, 16> ranges_;
   Tally tally_;

@@ -908,6 +908,13 @@ void ecc_inject(Env& env) {
   ecc_quiet_check(env, {single[0]}, "after a single-bit error in the new entry's slot");
 }
 
+// the end notice of the rehash started by cookie
+void wait_rehash_end(Env& env, uint16_t cookie, uint64_t timeout = 400000) {
+  env.wait_until([&] { return env.sb.find_notice(cookie, rc::kOk) != nullptr; }, timeout, "the rehash end notice");
+}
+
+uint32_t rehash_status(Env& env) { return env.read(reg::kRehashStatus); }
+
 void malformed(Env& env) {
   env.start();
   auto traffic = default_traffic(env);
@@ -933,7 +940,7 @@ void malformed(Env& env) {
   for (uint8_t opcode : {0x00, 0x04, 0x0f, 0x12, 0x13, 0x22, 0x50, 0x7f, 0x80, 0xff})
     cases.push_back({format("opcode 0x%02x", opcode), {header(opcode, 0, cookie(), env.rng.u32())}});
   cases.push_back({"opcode 0x12 with key beats", {header(0x12, 0, cookie(), 0), env.rng.u64(), 0x42}});
-  for (uint8_t opcode : {op::kBegin, op::kCommit, op::kAbort, op::kRehash, op::kSetSplit, op::kAudit, op::kAclGroup})
+  for (uint8_t opcode : {op::kBegin, op::kCommit, op::kAbort, op::kSetSplit, op::kAudit, op::kAclGroup})
     cases.push_back({format("unbuilt opcode 0x%02x", opcode), {header(opcode, 0, cookie(), 0)}});
   cases.push_back({"LPM_INSERT", {header(op::kLpmInsert, 0, cookie(), (24u << 16) | 7), 5, 0x0a000000}});
   cases.push_back({"LPM_DELETE", {header(op::kLpmDelete, 1, cookie(), 64u << 16), 3, env.rng.u64()}});
@@ -1007,13 +1014,21 @@ void malformed(Env& env) {
   }
   for (const auto& command : good)
     expect(env.receipt_of(command).got.code != rc::kBadCommand, "a good command after a malformed one was refused");
+
+  // a second rehash while one runs
+  const uint16_t first = env.next_cookie();
+  env.send(kc::cmd_rehash(env.rng.range(0, 1), env.rng.u32(), first));
+  auto second = env.send(kc::cmd_rehash(env.rng.range(0, 1), env.rng.u32(), env.next_cookie()));
+  env.wait_commands();
+  expect(env.receipt_of(second).got.code == rc::kBadCommand, "a REHASH while a rehash runs was not refused");
+  wait_rehash_end(env, first);
   env.expect_reg(reg::kIrqStatus, reg::kIrqBadCommand, reg::kIrqBadCommand);
   env.write(reg::kIrqStatus, reg::kIrqBadCommand);
   env.expect_reg(reg::kIrqStatus, 0, reg::kIrqBadCommand);
   env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
 
   // register accesses off the map or to read-only registers
-  for (uint16_t addr : {0x001c, 0x002c, 0x003c, 0x0048, 0x004c, 0x0054, 0x0180, 0x0204, 0x03b0, 0x0ffc, 0xfffc}) {
+  for (uint16_t addr : {0x002c, 0x003c, 0x0048, 0x004c, 0x0054, 0x0180, 0x0204, 0x03b0, 0x0ffc, 0xfffc}) {
     env.read(addr, reg::kSlvErr);
     env.write(addr, env.rng.u32(), reg::kSlvErr);
   }
@@ -1575,6 +1590,124 @@ void cuckoo_bound(Env& env) {
   print_chain_stats(env);
 }
 
+// a pause is possible only when some entry of the cursor row can meet a full new bucket; the entries that
+// may sit in a bucket are those with it among their old or new candidates
+std::string check_pause(Env& env, const std::vector<kc::EmKey>& pool, int way, uint32_t seed, int row) {
+  const uint32_t seed_a = env.model.seed_a(), seed_b = env.model.seed_b();
+  const uint32_t new_a = way ? seed_a : seed, new_b = way ? seed : seed_b;
+  std::map<std::pair<int, int>, int> demand;
+  std::vector<std::pair<kc::EmKey, std::array<kc::Bucket, 4>>> movers;
+  std::set<std::vector<uint8_t>> seen;
+  for (const auto& key : pool) {
+    std::vector<uint8_t> id(key.bytes.begin(), key.bytes.end());
+    id.push_back(key.wide);
+    if (!seen.insert(id).second || !env.model.locate(key).found) continue;
+    const auto old_buckets = kc::em_candidates(key, seed_a, seed_b);
+    const auto new_buckets = kc::em_candidates(key, new_a, new_b);
+    std::set<std::pair<int, int>> buckets;
+    for (int b = 2 * way; b < 2 * way + 2; ++b) {
+      buckets.insert({old_buckets[b].bank, old_buckets[b].row});
+      buckets.insert({new_buckets[b].bank, new_buckets[b].row});
+    }
+    for (const auto& b : buckets) demand[b] += key.wide ? 2 : 1;
+    if (old_buckets[2 * way].row == row) movers.push_back({key, new_buckets});
+  }
+  for (const auto& [key, buckets] : movers) {
+    bool sure = false;
+    for (int b = 2 * way; b < 2 * way + 2; ++b) {
+      const int others = demand[{buckets[b].bank, buckets[b].row}] - (key.wide ? 2 : 1);
+      if (others <= (key.wide ? 1 : 3)) sure = true;
+    }
+    if (!sure) return "";
+  }
+  return format("rehash of way %d paused at row %d, though each of its %zu possible entries has a new bucket that "
+                "cannot be full",
+                way, row, movers.size());
+}
+
+// lookups at line rate and a mix of commands while each way is rehashed in turn
+void rehash_traffic(Env& env) {
+  env.start();
+  auto traffic = default_traffic(env);
+  env.sink.set_ready(0.7);
+
+  std::vector<kc::EmKey> pool;
+  for (int i = 0; i < 3600; ++i) pool.push_back(pool_key(env, env.rng.chance(0.3)));
+  traffic->keys = pool;
+  env.lookups(traffic_source(env, traffic), 1.0);
+  std::set<size_t> present;
+  for (size_t i = 0; i < 3000; ++i) {
+    env.insert(pool[i], env.rng.u32(), env.rng.chance(0.2));
+    present.insert(i);
+    throttle(env, 16);
+  }
+  env.wait_commands();
+  expect(env.model.em_count() == 3000, "the fill did not place every key");
+  env.expect_reg(reg::kStatus, 0, reg::kStatusRehash);
+  env.expect_reg(reg::kRehashStatus, 0, reg::kRehashCursor | reg::kRehashPaused);
+
+  for (int way = 0; way < 2; ++way) {
+    const uint32_t seed = env.rng.u32();
+    const uint16_t cookie = env.next_cookie();
+    const uint16_t epoch = env.model.epoch();
+    env.sb.on_notice = [&env, &pool, way, seed](const kc::Receipt& notice) {
+      if (notice.code != rc::kTableFull) return;
+      const std::string error = check_pause(env, pool, way, seed, notice.info);
+      if (!error.empty()) throw TestFail(error);
+    };
+    auto start = env.send(kc::cmd_rehash(way, seed, cookie));
+    auto again = env.send(kc::cmd_rehash(way ^ 1, env.rng.u32(), env.next_cookie()));
+    env.wait_commands();
+    const auto& accepted = env.receipt_of(start).got;
+    expect(accepted.code == rc::kOk && accepted.info == 0 && accepted.epoch == epoch,
+           format("REHASH answered code %u epoch %u info %u", accepted.code, accepted.epoch, accepted.info));
+    expect(env.receipt_of(again).got.code == rc::kBadCommand, "a REHASH while a rehash runs was not refused");
+    env.expect_reg(reg::kStatus, reg::kStatusRehash, reg::kStatusRehash);
+    const uint32_t status = rehash_status(env);
+    expect(((status & reg::kRehashWayB) != 0) == (way == 1) && !(status & reg::kRehashPaused),
+           format("REHASH_STATUS 0x%08x while way %d is rehashed", status, way));
+
+    // commands until the end notice, with gaps so that rows can run
+    size_t sent = 0;
+    while (!env.sb.find_notice(cookie, rc::kOk)) {
+      expect(sent < 20000, "the rehash did not end");
+      const size_t i = env.rng.range(0, pool.size() - 1);
+      const int choice = env.rng.range(0, 99);
+      if (choice < 40) {
+        env.insert(pool[i], env.rng.u32(), env.rng.chance(0.2));
+        present.insert(i);
+      } else if (choice < 75 && !present.empty()) {
+        auto it = present.begin();
+        std::advance(it, env.rng.range(0, present.size() - 1));
+        env.remove(pool[*it]);
+        present.erase(it);
+      } else {
+        env.remove(pool[i]);
+        present.erase(i);
+      }
+      ++sent;
+      throttle(env, env.rng.range(0, 3));
+      env.run(env.rng.range(0, 120));
+    }
+    env.wait_commands();
+    expect(sent > 20, format("only %zu commands overlapped the rehash of way %d", sent, way));
+    env.expect_reg(reg::kStatus, 0, reg::kStatusRehash);
+    env.expect_reg(reg::kRehashStatus, 0, reg::kRehashCursor | reg::kRehashPaused);
+    env.expect_reg(way ? reg::kEmSeedB : reg::kEmSeedA, seed);
+    env.expect_reg(reg::kEmCount, static_cast<uint32_t>(env.model.em_count()), 0x1ffff);
+    std::vector<int> rows;
+    for (const auto& n : env.sb.notices())
+      if (n.receipt.cookie == cookie && n.receipt.code == rc::kTableFull) rows.push_back(n.receipt.info);
+    std::printf("way %d: %zu commands during the rehash, %zu pauses", way, sent, rows.size());
+    for (size_t k = 0; k < rows.size() && k < 12; ++k) std::printf(" %d", rows[k]);
+    std::printf("\n");
+  }
+  env.sb.on_notice = nullptr;
+  env.run(200);
+  expect(env.sb.stats().em_hits > 20000, "too few lookups hit");
+  expect(env.sb.stats().em_misses > 2000, "too few lookups missed");
+}
+
 }  // namespace
 
 void finish(Env& env) {
@@ -1607,6 +1740,7 @@ const std::vector<TestCase>& test_cases() {
       {"stash_overflow", stash_overflow, 200000},
       {"cuckoo_moves", cuckoo_moves, 400000},
       {"cuckoo_bound", cuckoo_bound, 200000},
+      {"rehash_traffic", rehash_traffic, 2000000},
   };
   return cases;
 }
