@@ -85,6 +85,10 @@ module kc_em_lkp
 
   logic          [       SEED_W-1:0] em_hash_seed         [        SeedN];
   logic          [      EM_WAYS-1:0] em_gen_way;
+  logic          [      EM_WAYS-1:0] em_gen_way_s6;
+  logic                              em_rh_active_s6;
+  logic                              em_rh_way_s6;
+  logic          [     EM_ROW_W-1:0] em_rh_cursor_s6;
   kc_em_bucket_t                     em_hash_bucket_s6    [        SeedN];
   // the crc and the raw mix are for the update engine's instance
   /* verilator lint_off UNUSEDSIGNAL */
@@ -185,7 +189,24 @@ module kc_em_lkp
   assign em_hash_seed[0] = upd_all_seed_a;
   assign em_hash_seed[1] = upd_all_seed_b;
   assign em_hash_seed[SeedNew] = upd_em_rehash_seed;
-  assign em_gen_way = {upd_em_gen_b, upd_em_gen_a};
+
+  // the rehash state is sampled in the same cycle as the seeds that the mix uses, because the end of a rehash
+  // swaps the seed, flips the generation and clears the rehash at one edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_gen_way_s6   <= '0;
+      em_rh_active_s6 <= 1'b0;
+      em_rh_way_s6    <= 1'b0;
+      em_rh_cursor_s6 <= '0;
+    end else if (em_active_s5) begin
+      em_gen_way_s6   <= {upd_em_gen_b, upd_em_gen_a};
+      em_rh_active_s6 <= upd_em_rehash_active;
+      em_rh_way_s6    <= upd_em_rehash_way;
+      em_rh_cursor_s6 <= upd_em_rehash_cursor;
+    end
+  end
+
+  assign em_gen_way = em_gen_way_s6;
 
   kc_em_hash #(
       .SEED_N(SeedN)
@@ -207,8 +228,8 @@ module kc_em_lkp
   always_comb begin
     em_cand_c7 = '0;
     for (int w = 0; w < EM_WAYS; w++) begin
-      em_rehash_new_c7[w] = upd_em_rehash_active && (upd_em_rehash_way == WayIdxW'(w))
-          && (em_hash_bucket_s6[w].row < upd_em_rehash_cursor);
+      em_rehash_new_c7[w] = em_rh_active_s6 && (em_rh_way_s6 == WayIdxW'(w))
+          && (em_hash_bucket_s6[w].row < em_rh_cursor_s6);
       em_bucket_c7[w] = em_rehash_new_c7[w] ? em_hash_bucket_s6[SeedNew] : em_hash_bucket_s6[w];
       em_cand_c7.row[w] = em_bucket_c7[w].row;
       em_gen_c7[w] = em_gen_way[w] ^ em_rehash_new_c7[w];
