@@ -9,6 +9,7 @@ rtl/tmem/kc_tmem_bank.sv
 rtl/tmem/kc_tmem.sv
 rtl/keybld/kc_range_chk.sv
 rtl/keybld/kc_keybld.sv
+rtl/em/kc_em_crc.sv
 rtl/em/kc_em_hash.sv
 rtl/em/kc_em_stash.sv
 rtl/em/kc_em_lkp.sv
@@ -20,6 +21,7 @@ rtl/upd/kc_upd_em_seq.sv
 rtl/upd/kc_upd_em_plan.sv
 rtl/upd/kc_upd_em_lanes.sv
 rtl/upd/kc_upd_em.sv
+rtl/upd/kc_upd_rehash.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/host/kc_host_cmd.sv
 rtl/host/kc_host_regs.sv

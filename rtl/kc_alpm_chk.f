@@ -10,6 +10,7 @@ rtl/chk/kc_resolve_chk.sv
 rtl/chk/kc_em_bind.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_em_chk.sv
+rtl/chk/kc_upd_rehash_chk.sv
 rtl/chk/kc_upd_bind.sv
 rtl/chk/kc_host_regs_chk.sv
 rtl/chk/kc_host_cmd_chk.sv

@@ -9,6 +9,7 @@
 #define KC_REG_IRQ_STATUS         0x0010u
 #define KC_REG_IRQ_MASK           0x0014u
 #define KC_REG_EM_COUNT           0x0018u
+#define KC_REG_REHASH_STATUS      0x001Cu
 #define KC_REG_EM_SEED_A          0x0020u
 #define KC_REG_EM_SEED_B          0x0024u
 #define KC_REG_CUCKOO_BOUND       0x0028u
@@ -42,6 +43,15 @@
 #define KC_STATUS_CMD_EMPTY_MASK  0x00000010u
 #define KC_STATUS_RCPT_FULL_SHIFT 5
 #define KC_STATUS_RCPT_FULL_MASK  0x00000020u
+
+/* REHASH_STATUS */
+#define KC_REHASH_CURSOR_SHIFT    0
+#define KC_REHASH_CURSOR_MASK     0x000003FFu
+#define KC_REHASH_WAY_SHIFT       16
+#define KC_REHASH_WAY_MASK        0x00010000u
+#define KC_REHASH_PAUSED_SHIFT    17
+#define KC_REHASH_PAUSED_MASK     0x00020000u
+#define KC_REHASH_ROWS            1024u
 
 /* EPOCH and EM_COUNT */
 #define KC_EPOCH_MASK             0x0000FFFFu
@@ -187,6 +197,7 @@
 #define KC_FLAG_EM_STATIC         0x02u
 #define KC_FLAG_ALL_OR_NOTHING    0x01u
 #define KC_FLAG_LPM_IPV6          0x01u
+#define KC_FLAG_REHASH_WAY_B      0x01u
 
 /* receipt codes */
 #define KC_RC_OK                  0u

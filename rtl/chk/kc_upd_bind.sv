@@ -32,6 +32,9 @@ bind kc_upd_ctrl kc_upd_ctrl_chk #(
     .ctrl_drain           (state_q == ST_DRAIN),
     .ctrl_settle          (state_q == ST_SETTLE),
     .ctrl_discard         (state_q == ST_DISCARD),
+    .ctrl_note            (state_q == ST_NOTE),
+    .rehash_idle          (rehash_idle),
+    .rehash_done          (rehash_done),
     .ctrl_txn_open        (txn_open_q),
     .ctrl_em_start        (em_start_q),
     .ctrl_settle_done     (settle_done),
@@ -80,4 +83,31 @@ bind kc_upd_em kc_upd_em_chk u_kc_upd_em_chk (
     .lane_rd_wait_q        (u_lanes.lane_rd_wait_q),
     .lane_wr_pend_q        (u_lanes.lane_wr_pend_q),
     .lane_wr_wait_q        (u_lanes.lane_wr_wait_q)
+);
+
+bind kc_upd_rehash kc_upd_rehash_chk u_kc_upd_rehash_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ctrl_rehash_start    (ctrl_rehash_start),
+    .ctrl_rehash_hold     (ctrl_rehash_hold),
+    .rehash_ctrl_idle     (rehash_ctrl_idle),
+    .rehash_ctrl_notice   (rehash_ctrl_notice),
+    .rehash_all_active    (rehash_all_active),
+    .rehash_all_cursor    (rehash_all_cursor),
+    .rehash_all_way       (rehash_all_way),
+    .rehash_all_gen_a     (rehash_all_gen_a),
+    .rehash_all_gen_b     (rehash_all_gen_b),
+    .rehash_tmem_mnt_req  (rehash_tmem_mnt_req),
+    .rehash_tmem_mnt_write(rehash_tmem_mnt_write),
+    .rehash_tmem_mnt_row  (rehash_tmem_mnt_row),
+    .rehash_tmem_mnt_wmask(rehash_tmem_mnt_wmask),
+    .rehash_tmem_mnt_wdata(rehash_tmem_mnt_wdata),
+    .row_start            (row_start),
+    .row_advance          (row_advance),
+    .gen_old              (gen_old),
+    .src_row              (src_row_q),
+    .state_src            (state_q == RH_SRC),
+    .state_copy           (state_q == RH_COPY),
+    .state_drain          (state_q == RH_DRAIN),
+    .state_clear          (state_q == RH_CLEAR)
 );

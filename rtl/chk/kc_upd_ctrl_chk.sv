@@ -40,6 +40,9 @@ module kc_upd_ctrl_chk
     input logic                           ctrl_drain,
     input logic                           ctrl_settle,
     input logic                           ctrl_discard,
+    input logic                           ctrl_note,
+    input logic                           rehash_idle,
+    input logic                           rehash_done,
     input logic                           ctrl_txn_open,
     input logic                           ctrl_em_start,
     input logic                           ctrl_settle_done,
@@ -49,6 +52,7 @@ module kc_upd_ctrl_chk
 
   logic head_take;
   logic rcpt_take;
+  logic rcpt_cmd_take;
   logic mnt_req_any;
   logic rcpt_owed_q;
   kc_opcode_e cmd_opcode_q;
@@ -62,7 +66,8 @@ module kc_upd_ctrl_chk
 
   assign head_take = cmd_upd_valid && cmd_upd_ready && ctrl_idle;
   assign rcpt_take = upd_rcpt_valid && upd_rcpt_ready;
-  assign rcpt_hdr  = kc_rcpt_hdr_t'(upd_rcpt_data);
+  assign rcpt_cmd_take = rcpt_take && !ctrl_note;
+  assign rcpt_hdr = kc_rcpt_hdr_t'(upd_rcpt_data);
 
   always_comb begin
     mnt_req_any = 1'b0;
@@ -75,7 +80,7 @@ module kc_upd_ctrl_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcpt_owed_q <= 1'b0;
-    end else if (head_take || rcpt_take) begin
+    end else if (head_take || rcpt_cmd_take) begin
       rcpt_owed_q <= head_take;
     end
   end
@@ -107,16 +112,20 @@ module kc_upd_ctrl_chk
   a_rcpt_epoch :
   assert property (upd_rcpt_valid |-> rcpt_hdr.epoch == upd_all_epoch);
   a_rcpt_info :
-  assert property (upd_rcpt_valid |-> rcpt_hdr.info == '0);
+  assert property (upd_rcpt_valid && !ctrl_note |-> rcpt_hdr.info == '0);
   a_rcpt_echo :
-  assert property (upd_rcpt_valid |->
+  assert property (upd_rcpt_valid && !ctrl_note |->
       (rcpt_hdr.opcode == cmd_opcode_q) && (rcpt_hdr.cookie == cmd_cookie_q));
+  a_note_rehash :
+  assert property (upd_rcpt_valid && ctrl_note |->
+      (rcpt_hdr.opcode == OP_REHASH) &&
+      ((rcpt_hdr.code == RC_OK) || (rcpt_hdr.code == RC_TABLE_FULL)));
   a_rcpt_code :
   assert property (upd_rcpt_valid |-> rcpt_hdr.code <= RC_BAD_COMMAND);
 
   // one receipt per command, in order
   a_rcpt_owed :
-  assert property (rcpt_take |-> rcpt_owed_q);
+  assert property (rcpt_cmd_take |-> rcpt_owed_q);
   a_head_after_rcpt :
   assert property (head_take |-> !rcpt_owed_q);
   a_code_onehot :
@@ -165,13 +174,26 @@ module kc_upd_ctrl_chk
 
   // seeds follow the host write rule
   a_seed_a_rule :
-  assert property (!$stable(upd_all_seed_a) |-> $past(ctrl_idle && (upd_host_em_count == '0)));
+  assert property (!$stable(
+      upd_all_seed_a
+  ) |-> $past(
+      rehash_done || (ctrl_idle && (upd_host_em_count == '0) && !upd_em_rehash_active)
+  ));
   a_seed_b_rule :
-  assert property (!$stable(upd_all_seed_b) |-> $past(ctrl_idle && (upd_host_em_count == '0)));
+  assert property (!$stable(
+      upd_all_seed_b
+  ) |-> $past(
+      rehash_done || (ctrl_idle && (upd_host_em_count == '0) && !upd_em_rehash_active)
+  ));
+
+  // background rehash only between commands
+  a_rehash_between :
+  assert property (!rehash_idle |->
+      !(ctrl_exec || ctrl_apply || ctrl_commit || ctrl_drain || ctrl_settle || ctrl_em_start));
+  a_start_after_row :
+  assert property (ctrl_em_start |-> $past(rehash_idle));
 
   // not built yet
-  a_no_rehash :
-  assert property (!upd_em_rehash_active);
   a_no_abort :
   assert property (!upd_stash_abort && !upd_host_abort);
 
@@ -179,6 +201,8 @@ module kc_upd_ctrl_chk
   cover property (upd_rcpt_valid && !upd_rcpt_ready);
   c_rcpt_no_room :
   cover property (ctrl_settle_done ##1 (rcpt_fifo_space == '0));
+  c_note :
+  cover property (ctrl_note && upd_rcpt_valid && upd_rcpt_ready);
   c_discard :
   cover property (ctrl_discard && cmd_upd_valid && cmd_upd_ready && !cmd_upd_last);
 

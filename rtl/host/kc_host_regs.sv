@@ -24,14 +24,17 @@ module kc_host_regs
     output logic [  AXIL_DATA_W-1:0] s_axi_rdata,
     output logic [              1:0] s_axi_rresp,
 
-    input logic               tmem_host_init_done,
-    input logic               upd_host_busy,
-    input logic               upd_host_txn_open,
-    input logic               upd_host_rehash_active,
-    input logic               cmd_host_empty,
-    input logic               rcpt_host_full,
-    input logic [EPOCH_W-1:0] upd_host_epoch,
-    input logic [       15:0] upd_host_em_count,
+    input logic                tmem_host_init_done,
+    input logic                upd_host_busy,
+    input logic                upd_host_txn_open,
+    input logic                upd_host_rehash_active,
+    input logic                upd_host_rehash_paused,
+    input logic                upd_host_rehash_way,
+    input logic [EM_ROW_W-1:0] upd_host_rehash_cursor,
+    input logic                cmd_host_empty,
+    input logic                rcpt_host_full,
+    input logic [ EPOCH_W-1:0] upd_host_epoch,
+    input logic [        15:0] upd_host_em_count,
 
     input  logic [SEED_W-1:0] upd_host_seed_a,
     input  logic [SEED_W-1:0] upd_host_seed_b,
@@ -74,6 +77,7 @@ module kc_host_regs
   localparam logic [AXIL_ADDR_W-1:0] AddrIrqStatus = 16'h0010;
   localparam logic [AXIL_ADDR_W-1:0] AddrIrqMask = 16'h0014;
   localparam logic [AXIL_ADDR_W-1:0] AddrEmCount = 16'h0018;
+  localparam logic [AXIL_ADDR_W-1:0] AddrRehashStatus = 16'h001c;
   localparam logic [AXIL_ADDR_W-1:0] AddrSeedA = 16'h0020;
   localparam logic [AXIL_ADDR_W-1:0] AddrSeedB = 16'h0024;
   localparam logic [AXIL_ADDR_W-1:0] AddrCuckooBound = 16'h0028;
@@ -95,6 +99,8 @@ module kc_host_regs
   localparam int StatusRehash = 3;
   localparam int StatusCmdEmpty = 4;
   localparam int StatusRcptFull = 5;
+  localparam int RehashWay = 16;
+  localparam int RehashPaused = 17;
   localparam int IrqEccCorr = 0;
   localparam int IrqEccUncorr = 1;
   localparam int IrqBadCommand = 2;
@@ -147,6 +153,7 @@ module kc_host_regs
     RegIrqStatus,
     RegIrqMask,
     RegEmCount,
+    RegRehashStatus,
     RegSeedA,
     RegSeedB,
     RegCuckooBound,
@@ -175,23 +182,24 @@ module kc_host_regs
     sel.id    = RegNone;
     sel.index = '0;
     case (addr)
-      AddrId:          sel.id = RegId;
-      AddrVersion:     sel.id = RegVersion;
-      AddrStatus:      sel.id = RegStatus;
-      AddrEpoch:       sel.id = RegEpoch;
-      AddrIrqStatus:   sel.id = RegIrqStatus;
-      AddrIrqMask:     sel.id = RegIrqMask;
-      AddrEmCount:     sel.id = RegEmCount;
-      AddrSeedA:       sel.id = RegSeedA;
-      AddrSeedB:       sel.id = RegSeedB;
-      AddrCuckooBound: sel.id = RegCuckooBound;
-      AddrErrLogInfo:  sel.id = RegErrLogInfo;
-      AddrErrLogRow:   sel.id = RegErrLogRow;
-      AddrErrLogClear: sel.id = RegErrLogClear;
-      AddrErrInjCtrl:  sel.id = RegErrInjCtrl;
-      AddrErrInjBits:  sel.id = RegErrInjBits;
-      AddrWinCtrl:     sel.id = RegWinCtrl;
-      AddrCntSnapshot: sel.id = RegCntSnapshot;
+      AddrId:           sel.id = RegId;
+      AddrVersion:      sel.id = RegVersion;
+      AddrStatus:       sel.id = RegStatus;
+      AddrEpoch:        sel.id = RegEpoch;
+      AddrIrqStatus:    sel.id = RegIrqStatus;
+      AddrIrqMask:      sel.id = RegIrqMask;
+      AddrEmCount:      sel.id = RegEmCount;
+      AddrRehashStatus: sel.id = RegRehashStatus;
+      AddrSeedA:        sel.id = RegSeedA;
+      AddrSeedB:        sel.id = RegSeedB;
+      AddrCuckooBound:  sel.id = RegCuckooBound;
+      AddrErrLogInfo:   sel.id = RegErrLogInfo;
+      AddrErrLogRow:    sel.id = RegErrLogRow;
+      AddrErrLogClear:  sel.id = RegErrLogClear;
+      AddrErrInjCtrl:   sel.id = RegErrInjCtrl;
+      AddrErrInjBits:   sel.id = RegErrInjBits;
+      AddrWinCtrl:      sel.id = RegWinCtrl;
+      AddrCntSnapshot:  sel.id = RegCntSnapshot;
       default: begin
         if (addr[1:0] == 2'b00) begin
           if (addr[AXIL_ADDR_W-1:7] == AddrWinData[AXIL_ADDR_W-1:7]) begin
@@ -618,6 +626,11 @@ module kc_host_regs
       RegIrqStatus:   host_rd_word[IrqN-1:0] = host_irq_status;
       RegIrqMask:     host_rd_word[IrqN-1:0] = host_irq_mask;
       RegEmCount:     host_rd_word[15:0] = upd_host_em_count;
+      RegRehashStatus: begin
+        host_rd_word[EM_ROW_W-1:0] = upd_host_rehash_cursor;
+        host_rd_word[RehashWay]    = upd_host_rehash_way;
+        host_rd_word[RehashPaused] = upd_host_rehash_paused;
+      end
       RegSeedA:       host_rd_word = upd_host_seed_a;
       RegSeedB:       host_rd_word = upd_host_seed_b;
       RegCuckooBound: host_rd_word[CuckooW-1:0] = host_cuckoo_bound;

@@ -122,6 +122,7 @@ module kc_alpm
   logic upd_em_gen_a;
   logic upd_em_gen_b;
   logic upd_em_rehash_active;
+  logic upd_host_rehash_paused;
   logic upd_em_rehash_way;
   logic [SEED_W-1:0] upd_em_rehash_seed;
   logic [EM_ROW_W-1:0] upd_em_rehash_cursor;
@@ -351,6 +352,7 @@ module kc_alpm
       .upd_hitmem_clr_loc    (upd_hitmem_clr_loc),
       .upd_hitmem_clr_wide   (upd_hitmem_clr_wide),
       .upd_host_busy         (upd_host_busy),
+      .upd_host_rehash_paused(upd_host_rehash_paused),
       .upd_host_txn_open     (upd_host_txn_open),
       .upd_host_em_count     (upd_host_em_count),
       .upd_host_command      (upd_host_command),
@@ -426,6 +428,9 @@ module kc_alpm
       .upd_host_busy           (upd_host_busy),
       .upd_host_txn_open       (upd_host_txn_open),
       .upd_host_rehash_active  (upd_em_rehash_active),
+      .upd_host_rehash_paused  (upd_host_rehash_paused),
+      .upd_host_rehash_way     (upd_em_rehash_way),
+      .upd_host_rehash_cursor  (upd_em_rehash_cursor),
       .cmd_host_empty          (cmd_host_empty),
       .rcpt_host_full          (rcpt_host_full),
       .upd_host_epoch          (upd_all_epoch),

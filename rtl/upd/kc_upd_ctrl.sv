@@ -55,6 +55,7 @@ module kc_upd_ctrl
     output logic           upd_hitmem_clr_wide,
 
     output logic               upd_host_busy,
+    output logic               upd_host_rehash_paused,
     output logic               upd_host_txn_open,
     output logic [       15:0] upd_host_em_count,
     output logic               upd_host_command,
@@ -84,7 +85,9 @@ module kc_upd_ctrl
     ST_DRAIN,
     ST_SETTLE,
     ST_RCPT,
-    ST_DISCARD
+    ST_DISCARD,
+    ST_YIELD,
+    ST_NOTE
   } kc_upd_state_e;
 
   typedef struct packed {
@@ -99,6 +102,8 @@ module kc_upd_ctrl
   // command assembly
   logic beat_take;
   logic head_em;
+  logic head_rehash;
+  logic cmd_rehash;
   logic head_wide;
   logic [BEAT_W-1:0] beat_last_idx;
   logic key_pad_bad;
@@ -113,6 +118,10 @@ module kc_upd_ctrl
   logic [EM_KEY_WIDE_W-1:0] cmd_key_q;
   logic resync_q;
   logic em_start_q;
+  logic yield_em_q;
+  logic yield_rehash_q;
+  logic yield_go;
+  logic note_from_yield_q;
 
   // plan and transaction
   logic [LOG_SUM_W-1:0] log_need;
@@ -159,6 +168,38 @@ module kc_upd_ctrl
   logic em_ctrl_settle_ready;
   logic em_ctrl_settle_idle;
 
+  // background rehash
+  logic rehash_start;
+  logic rehash_resume;
+  logic rehash_idle;
+  logic rehash_notice;
+  kc_rcode_e rehash_notice_code;
+  logic [15:0] rehash_notice_info;
+  logic rehash_done;
+  logic rehash_paused;
+  logic [15:0] rehash_cookie_q;
+
+  // maintenance ports of the command and of the rehash
+  logic em_tmem_mnt_req[EM_BANKS];
+  logic em_tmem_mnt_write[EM_BANKS];
+  logic [EM_ROW_W-1:0] em_tmem_mnt_row[EM_BANKS];
+  logic [EM_SLOTS-1:0] em_tmem_mnt_wmask[EM_BANKS];
+  kc_em_row_t em_tmem_mnt_wdata[EM_BANKS];
+  logic tmem_em_mnt_gnt[EM_BANKS];
+  logic tmem_em_mnt_rvalid[EM_BANKS];
+  logic tmem_em_mnt_wdone[EM_BANKS];
+  logic rehash_tmem_mnt_req[EM_BANKS];
+  logic rehash_tmem_mnt_write[EM_BANKS];
+  logic [EM_ROW_W-1:0] rehash_tmem_mnt_row[EM_BANKS];
+  logic [EM_SLOTS-1:0] rehash_tmem_mnt_wmask[EM_BANKS];
+  kc_em_row_t rehash_tmem_mnt_wdata[EM_BANKS];
+  logic em_hitmem_clr_valid;
+  kc_em_hit_loc_t em_hitmem_clr_loc;
+  logic em_hitmem_clr_wide;
+  logic rehash_hitmem_clr_valid;
+  kc_em_hit_loc_t rehash_hitmem_clr_loc;
+  logic rehash_hitmem_clr_wide;
+
   // receipt
   logic rcpt_valid_q;
   logic rcpt_take;
@@ -171,11 +212,12 @@ module kc_upd_ctrl
 
   // beat decode
   assign cmd_upd_ready = tmem_all_init_done &&
-      ((state_q == ST_HEAD) || (state_q == ST_KEY) || (state_q == ST_DISCARD));
+      (((state_q == ST_HEAD) && !rehash_notice) || (state_q == ST_KEY) || (state_q == ST_DISCARD));
   assign beat_take = cmd_upd_valid && cmd_upd_ready;
   assign cmd_hdr_in = kc_cmd_hdr_t'(cmd_upd_data);
 
   assign head_em = (cmd_hdr_in.opcode == OP_EM_INSERT) || (cmd_hdr_in.opcode == OP_EM_DELETE);
+  assign head_rehash = (cmd_hdr_in.opcode == OP_REHASH);
   assign head_wide = cmd_hdr_q.flags[FLAG_EM_WIDE];
   assign beat_last_idx = head_wide ? BEAT_W'(3) : BEAT_W'(2);
   assign key_beat_final = (beat_idx_q == beat_last_idx);
@@ -186,7 +228,12 @@ module kc_upd_ctrl
     cmd_good   = 1'b0;
     cmd_bad    = 1'b0;
     cmd_resync = 1'b0;
-    if (beat_take && (state_q == ST_HEAD)) begin
+    cmd_rehash = 1'b0;
+    if (beat_take && (state_q == ST_HEAD) && head_rehash) begin
+      cmd_rehash = cmd_upd_last;
+      cmd_bad    = !cmd_upd_last;
+      cmd_resync = !cmd_upd_last;
+    end else if (beat_take && (state_q == ST_HEAD)) begin
       if (!head_em || cmd_upd_last) begin
         cmd_bad    = 1'b1;
         cmd_resync = !cmd_upd_last;
@@ -221,13 +268,16 @@ module kc_upd_ctrl
     state_d = state_q;
     unique case (state_q)
       ST_HEAD: begin
-        if (cmd_bad) state_d = ST_RCPT;
+        if (rehash_notice) state_d = ST_NOTE;
+        else if (cmd_bad || cmd_rehash) state_d = ST_YIELD;
         else if (beat_take) state_d = ST_KEY;
       end
-      ST_KEY: begin
-        if (cmd_good) state_d = ST_EXEC;
-        else if (cmd_bad) state_d = ST_RCPT;
+      ST_KEY: if (cmd_good || cmd_bad) state_d = ST_YIELD;
+      ST_YIELD: begin
+        if (rehash_idle && rehash_notice) state_d = ST_NOTE;
+        else if (yield_go) state_d = yield_em_q ? ST_EXEC : ST_RCPT;
       end
+      ST_NOTE: if (rcpt_take) state_d = note_from_yield_q ? ST_YIELD : ST_HEAD;
       ST_EXEC: begin
         if (plan_apply) state_d = ST_APPLY;
         else if (plan_cancel) state_d = ST_RCPT;
@@ -282,11 +332,42 @@ module kc_upd_ctrl
     end
   end
 
+  // a command starts only at a row boundary of the rehash, after any notice it has raised
+  assign yield_go = (state_q == ST_YIELD) && rehash_idle && !rehash_notice;
+  assign rehash_start = yield_go && yield_rehash_q && !upd_em_rehash_active;
+  assign rehash_resume = (state_q == ST_COMMIT) && (cmd_hdr_q.opcode == OP_EM_DELETE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_em_q     <= 1'b0;
+      yield_rehash_q <= 1'b0;
+    end else if (cmd_good || cmd_bad || cmd_rehash) begin
+      yield_em_q     <= cmd_good;
+      yield_rehash_q <= cmd_rehash;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      note_from_yield_q <= 1'b0;
+    end else if ((state_d == ST_NOTE) && (state_q != ST_NOTE)) begin
+      note_from_yield_q <= (state_q == ST_YIELD);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_start_q <= 1'b0;
-    end else if (cmd_good || em_start_q) begin
-      em_start_q <= cmd_good;
+    end else if ((yield_go && yield_em_q) || em_start_q) begin
+      em_start_q <= yield_go && yield_em_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rehash_cookie_q <= '0;
+    end else if (rehash_start) begin
+      rehash_cookie_q <= cmd_hdr_q.cookie;
     end
   end
 
@@ -298,6 +379,10 @@ module kc_upd_ctrl
       count_dec_q <= 1'b0;
     end else if (cmd_bad) begin
       rcpt_code_q <= RC_BAD_COMMAND;
+      count_inc_q <= 1'b0;
+      count_dec_q <= 1'b0;
+    end else if (yield_go && yield_rehash_q) begin
+      rcpt_code_q <= upd_em_rehash_active ? RC_BAD_COMMAND : RC_OK;
       count_inc_q <= 1'b0;
       count_dec_q <= 1'b0;
     end else if ((state_q == ST_EXEC) && em_ctrl_plan_valid) begin
@@ -336,11 +421,15 @@ module kc_upd_ctrl
   end
 
   // seeds
-  assign seed_write_ok = (state_q == ST_HEAD) && (em_count_q == '0);
+  assign seed_write_ok = (state_q == ST_HEAD) && (em_count_q == '0) && !upd_em_rehash_active &&
+      rehash_idle;
 
+  // the way's seed takes the new value at the edge where the rehash ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seed_a_q <= EM_SEED_A_RESET;
+    end else if (rehash_done && !upd_em_rehash_way) begin
+      seed_a_q <= upd_em_rehash_seed;
     end else if (seed_write_ok && host_upd_seed_we[0]) begin
       seed_a_q <= host_upd_seed_wdata;
     end
@@ -349,6 +438,8 @@ module kc_upd_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seed_b_q <= EM_SEED_B_RESET;
+    end else if (rehash_done && upd_em_rehash_way) begin
+      seed_b_q <= upd_em_rehash_seed;
     end else if (seed_write_ok && host_upd_seed_we[1]) begin
       seed_b_q <= host_upd_seed_wdata;
     end
@@ -412,7 +503,7 @@ module kc_upd_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcpt_valid_q <= 1'b0;
-    end else if (state_q == ST_RCPT) begin
+    end else if ((state_q == ST_RCPT) || (state_q == ST_NOTE)) begin
       if (rcpt_take) begin
         rcpt_valid_q <= 1'b0;
       end else if (!rcpt_valid_q && (rcpt_fifo_space != '0)) begin
@@ -427,6 +518,12 @@ module kc_upd_ctrl
     rcpt_hdr.code   = rcpt_code_q;
     rcpt_hdr.cookie = cmd_hdr_q.cookie;
     rcpt_hdr.epoch  = epoch_q;
+    if (state_q == ST_NOTE) begin
+      rcpt_hdr.opcode = OP_REHASH;
+      rcpt_hdr.code   = rehash_notice_code;
+      rcpt_hdr.cookie = rehash_cookie_q;
+      rcpt_hdr.info   = rehash_notice_info;
+    end
   end
 
   assign upd_rcpt_valid = rcpt_valid_q;
@@ -441,30 +538,25 @@ module kc_upd_ctrl
       commit_evt_q  <= 1'b0;
     end else begin
       command_evt_q <= beat_take && (state_q == ST_HEAD);
-      receipt_evt_q <= rcpt_take ? (RCODE_N'(1) << rcpt_code_q) : '0;
+      receipt_evt_q <= rcpt_take ? (RCODE_N'(1) << rcpt_hdr.code) : '0;
       commit_evt_q  <= (state_q == ST_COMMIT);
     end
   end
 
   // outputs
-  assign upd_all_epoch         = epoch_q;
-  assign upd_all_seed_a        = seed_a_q;
-  assign upd_all_seed_b        = seed_b_q;
-  assign upd_em_gen_a          = 1'b0;
-  assign upd_em_gen_b          = 1'b0;
-  assign upd_em_rehash_active  = 1'b0;
-  assign upd_em_rehash_way     = 1'b0;
-  assign upd_em_rehash_seed    = '0;
-  assign upd_em_rehash_cursor  = '0;
-  assign upd_stash_settle      = settle_stash_q;
-  assign upd_stash_abort       = 1'b0;
-  assign upd_host_busy         = (state_q != ST_HEAD);
-  assign upd_host_txn_open     = txn_open_q;
-  assign upd_host_em_count     = em_count_q;
-  assign upd_host_command      = command_evt_q;
-  assign upd_host_receipt_code = receipt_evt_q;
-  assign upd_host_commit       = commit_evt_q;
-  assign upd_host_abort        = 1'b0;
+  assign upd_all_epoch          = epoch_q;
+  assign upd_all_seed_a         = seed_a_q;
+  assign upd_all_seed_b         = seed_b_q;
+  assign upd_stash_settle       = settle_stash_q;
+  assign upd_stash_abort        = 1'b0;
+  assign upd_host_busy          = (state_q != ST_HEAD);
+  assign upd_host_rehash_paused = rehash_paused;
+  assign upd_host_txn_open      = txn_open_q;
+  assign upd_host_em_count      = em_count_q;
+  assign upd_host_command       = command_evt_q;
+  assign upd_host_receipt_code  = receipt_evt_q;
+  assign upd_host_commit        = commit_evt_q;
+  assign upd_host_abort         = 1'b0;
 
   kc_upd_em u_em (
       .clk                   (clk),
@@ -480,6 +572,10 @@ module kc_upd_ctrl
       .ctrl_em_seed_b        (seed_b_q),
       .ctrl_em_gen_a         (upd_em_gen_a),
       .ctrl_em_gen_b         (upd_em_gen_b),
+      .ctrl_em_rehash_active (upd_em_rehash_active),
+      .ctrl_em_rehash_way    (upd_em_rehash_way),
+      .ctrl_em_rehash_seed   (upd_em_rehash_seed),
+      .ctrl_em_rehash_cursor (upd_em_rehash_cursor),
       .ctrl_em_bound         (host_upd_cuckoo_bound),
       .em_ctrl_plan_valid    (em_ctrl_plan_valid),
       .em_ctrl_plan_code     (em_ctrl_plan_code),
@@ -498,23 +594,77 @@ module kc_upd_ctrl
       .ctrl_em_settle_row    (EM_ROW_W'(settle_row_q.row)),
       .em_ctrl_settle_ready  (em_ctrl_settle_ready),
       .em_ctrl_settle_idle   (em_ctrl_settle_idle),
-      .upd_tmem_em_mnt_req   (upd_tmem_em_mnt_req),
-      .upd_tmem_em_mnt_write (upd_tmem_em_mnt_write),
-      .upd_tmem_em_mnt_row   (upd_tmem_em_mnt_row),
-      .upd_tmem_em_mnt_wmask (upd_tmem_em_mnt_wmask),
-      .upd_tmem_em_mnt_wdata (upd_tmem_em_mnt_wdata),
-      .tmem_upd_em_mnt_gnt   (tmem_upd_em_mnt_gnt),
-      .tmem_upd_em_mnt_rvalid(tmem_upd_em_mnt_rvalid),
+      .upd_tmem_em_mnt_req   (em_tmem_mnt_req),
+      .upd_tmem_em_mnt_write (em_tmem_mnt_write),
+      .upd_tmem_em_mnt_row   (em_tmem_mnt_row),
+      .upd_tmem_em_mnt_wmask (em_tmem_mnt_wmask),
+      .upd_tmem_em_mnt_wdata (em_tmem_mnt_wdata),
+      .tmem_upd_em_mnt_gnt   (tmem_em_mnt_gnt),
+      .tmem_upd_em_mnt_rvalid(tmem_em_mnt_rvalid),
       .tmem_upd_em_mnt_rdata (tmem_upd_em_mnt_rdata),
       .tmem_upd_em_mnt_rerr  (tmem_upd_em_mnt_rerr),
-      .tmem_upd_em_mnt_wdone (tmem_upd_em_mnt_wdone),
+      .tmem_upd_em_mnt_wdone (tmem_em_mnt_wdone),
       .upd_stash_we          (upd_stash_we),
       .upd_stash_idx         (upd_stash_idx),
       .upd_stash_entry       (upd_stash_entry),
       .stash_upd_entries     (stash_upd_entries),
-      .upd_hitmem_clr_valid  (upd_hitmem_clr_valid),
-      .upd_hitmem_clr_loc    (upd_hitmem_clr_loc),
-      .upd_hitmem_clr_wide   (upd_hitmem_clr_wide)
+      .upd_hitmem_clr_valid  (em_hitmem_clr_valid),
+      .upd_hitmem_clr_loc    (em_hitmem_clr_loc),
+      .upd_hitmem_clr_wide   (em_hitmem_clr_wide)
   );
+
+  kc_upd_rehash u_rehash (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_rehash_start      (rehash_start),
+      .ctrl_rehash_way        (cmd_hdr_q.flags[0]),
+      .ctrl_rehash_seed       (cmd_hdr_q.arg),
+      .ctrl_rehash_hold       (state_q != ST_HEAD),
+      .ctrl_rehash_resume     (rehash_resume),
+      .ctrl_rehash_notice_take((state_q == ST_NOTE) && rcpt_take),
+      .rehash_ctrl_idle       (rehash_idle),
+      .rehash_ctrl_notice     (rehash_notice),
+      .rehash_ctrl_notice_code(rehash_notice_code),
+      .rehash_ctrl_notice_info(rehash_notice_info),
+      .rehash_ctrl_done       (rehash_done),
+      .rehash_ctrl_paused     (rehash_paused),
+      .rehash_all_active      (upd_em_rehash_active),
+      .rehash_all_way         (upd_em_rehash_way),
+      .rehash_all_seed        (upd_em_rehash_seed),
+      .rehash_all_cursor      (upd_em_rehash_cursor),
+      .rehash_all_gen_a       (upd_em_gen_a),
+      .rehash_all_gen_b       (upd_em_gen_b),
+      .rehash_tmem_mnt_req    (rehash_tmem_mnt_req),
+      .rehash_tmem_mnt_write  (rehash_tmem_mnt_write),
+      .rehash_tmem_mnt_row    (rehash_tmem_mnt_row),
+      .rehash_tmem_mnt_wmask  (rehash_tmem_mnt_wmask),
+      .rehash_tmem_mnt_wdata  (rehash_tmem_mnt_wdata),
+      .tmem_upd_em_mnt_gnt    (tmem_upd_em_mnt_gnt),
+      .tmem_upd_em_mnt_rvalid (tmem_upd_em_mnt_rvalid),
+      .tmem_upd_em_mnt_rdata  (tmem_upd_em_mnt_rdata),
+      .tmem_upd_em_mnt_rerr   (tmem_upd_em_mnt_rerr),
+      .tmem_upd_em_mnt_wdone  (tmem_upd_em_mnt_wdone),
+      .rehash_hitmem_clr_valid(rehash_hitmem_clr_valid),
+      .rehash_hitmem_clr_loc  (rehash_hitmem_clr_loc),
+      .rehash_hitmem_clr_wide (rehash_hitmem_clr_wide)
+  );
+
+  // the rehash owns the ports between its row start and its row boundary
+  always_comb begin
+    for (int b = 0; b < EM_BANKS; b++) begin
+      tmem_em_mnt_gnt[b]       = rehash_idle && tmem_upd_em_mnt_gnt[b];
+      tmem_em_mnt_rvalid[b]    = rehash_idle && tmem_upd_em_mnt_rvalid[b];
+      tmem_em_mnt_wdone[b]     = rehash_idle && tmem_upd_em_mnt_wdone[b];
+      upd_tmem_em_mnt_req[b]   = rehash_idle ? em_tmem_mnt_req[b] : rehash_tmem_mnt_req[b];
+      upd_tmem_em_mnt_write[b] = rehash_idle ? em_tmem_mnt_write[b] : rehash_tmem_mnt_write[b];
+      upd_tmem_em_mnt_row[b]   = rehash_idle ? em_tmem_mnt_row[b] : rehash_tmem_mnt_row[b];
+      upd_tmem_em_mnt_wmask[b] = rehash_idle ? em_tmem_mnt_wmask[b] : rehash_tmem_mnt_wmask[b];
+      upd_tmem_em_mnt_wdata[b] = rehash_idle ? em_tmem_mnt_wdata[b] : rehash_tmem_mnt_wdata[b];
+    end
+  end
+
+  assign upd_hitmem_clr_valid = em_hitmem_clr_valid || rehash_hitmem_clr_valid;
+  assign upd_hitmem_clr_loc = rehash_hitmem_clr_valid ? rehash_hitmem_clr_loc : em_hitmem_clr_loc;
+  assign upd_hitmem_clr_wide  = rehash_hitmem_clr_valid ? rehash_hitmem_clr_wide : em_hitmem_clr_wide;
 
 endmodule

@@ -26,11 +26,13 @@ module kc_upd_cuckoo
     input  logic [                  EM_ROW_W-1:0] em_cuckoo_path_row,
     input  logic [             EM_SLOT_IDX_W-1:0] em_cuckoo_path_slot,
     input  logic                                  em_cuckoo_path_pair,
+    input  logic                                  em_cuckoo_path_gen,
     input  logic                                  em_cuckoo_path_pop,
     output logic [             EM_BANK_IDX_W-1:0] cuckoo_em_path_bank,
     output logic [                  EM_ROW_W-1:0] cuckoo_em_path_row,
     output logic [             EM_SLOT_IDX_W-1:0] cuckoo_em_path_slot,
     output logic                                  cuckoo_em_path_pair,
+    output logic                                  cuckoo_em_path_gen,
     output logic [$clog2(CUCKOO_BOUND_MAX+1)-1:0] cuckoo_em_path_depth,
 
     input  logic                                             em_cuckoo_copy_req,
@@ -62,6 +64,7 @@ module kc_upd_cuckoo
     logic [EM_ROW_W-1:0]      row;
     logic [EM_SLOT_IDX_W-1:0] slot;
     logic                     pair;
+    logic                     gen;
   } kc_cuckoo_step_t;
 
   logic            [      LFSR_W-1:0] lfsr_q;
@@ -207,7 +210,8 @@ module kc_upd_cuckoo
           bank: em_cuckoo_path_bank,
           row: em_cuckoo_path_row,
           slot: em_cuckoo_path_slot,
-          pair: em_cuckoo_path_pair
+          pair: em_cuckoo_path_pair,
+          gen: em_cuckoo_path_gen
       };
     end
   end
@@ -217,6 +221,7 @@ module kc_upd_cuckoo
   assign cuckoo_em_path_row   = path_top.row;
   assign cuckoo_em_path_slot  = path_top.slot;
   assign cuckoo_em_path_pair  = path_top.pair;
+  assign cuckoo_em_path_gen   = path_top.gen;
   assign cuckoo_em_path_depth = path_depth_q;
 
   // move copies: one stash write per cycle, frees first

@@ -16,6 +16,10 @@ module kc_upd_em
     input logic [       SEED_W-1:0] ctrl_em_seed_b,
     input logic                     ctrl_em_gen_a,
     input logic                     ctrl_em_gen_b,
+    input logic                     ctrl_em_rehash_active,
+    input logic                     ctrl_em_rehash_way,
+    input logic [       SEED_W-1:0] ctrl_em_rehash_seed,
+    input logic [     EM_ROW_W-1:0] ctrl_em_rehash_cursor,
     input logic [              6:0] ctrl_em_bound,
 
     output logic                                em_ctrl_plan_valid,
@@ -108,8 +112,16 @@ module kc_upd_em
   logic                [       HASH_W-1:0] hash_crc_s1;
   logic                [       HASH_W-1:0] hash_mix_a_s2;
   logic                [       HASH_W-1:0] hash_mix_b_s2;
+  logic                [       HASH_W-1:0] hash_mix_new_s2;
+  kc_em_bucket_t                           bucket_a_old;
+  kc_em_bucket_t                           bucket_b_old;
+  kc_em_bucket_t                           bucket_new;
+  logic                                    rehash_new_a;
+  logic                                    rehash_new_b;
   kc_em_bucket_t                           bucket_a;
   kc_em_bucket_t                           bucket_b;
+  logic                                    gen_a_q;
+  logic                                    gen_b_q;
 
   logic                [      STASH_N-1:0] stash_match_c0;
   logic                [      STASH_N-1:0] stash_free_c0;
@@ -149,8 +161,8 @@ module kc_upd_em
           result: ctrl_em_result,
           key: ctrl_em_key,
           parity: ctrl_em_parity,
-          gen_a: ctrl_em_gen_a,
-          gen_b: ctrl_em_gen_b
+          gen_a: gen_a_q,
+          gen_b: gen_b_q
       };
 
   // key hash
@@ -164,13 +176,33 @@ module kc_upd_em
 
   always_ff @(posedge clk) begin
     if (seq_all_state == EM_HASH_MIX) begin
-      hash_mix_a_s2 <= hash_mix(hash_crc_s1 ^ ctrl_em_seed_a);
-      hash_mix_b_s2 <= hash_mix(hash_crc_s1 ^ ctrl_em_seed_b);
+      hash_mix_a_s2   <= hash_mix(hash_crc_s1 ^ ctrl_em_seed_a);
+      hash_mix_b_s2   <= hash_mix(hash_crc_s1 ^ ctrl_em_seed_b);
+      hash_mix_new_s2 <= hash_mix(hash_crc_s1 ^ ctrl_em_rehash_seed);
     end
   end
 
-  assign bucket_a = em_bucket(hash_mix_a_s2);
-  assign bucket_b = em_bucket(hash_mix_b_s2);
+  // rehash cursor rule, as the lookup applies it, for every key the command hashes
+  assign bucket_a_old = em_bucket(hash_mix_a_s2);
+  assign bucket_b_old = em_bucket(hash_mix_b_s2);
+  assign bucket_new = em_bucket(hash_mix_new_s2);
+  assign rehash_new_a = ctrl_em_rehash_active && !ctrl_em_rehash_way &&
+      (bucket_a_old.row < ctrl_em_rehash_cursor);
+  assign rehash_new_b = ctrl_em_rehash_active && ctrl_em_rehash_way &&
+      (bucket_b_old.row < ctrl_em_rehash_cursor);
+  assign bucket_a = rehash_new_a ? bucket_new : bucket_a_old;
+  assign bucket_b = rehash_new_b ? bucket_new : bucket_b_old;
+
+  // generation of the key just hashed, used by its compare and its writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_a_q <= 1'b0;
+      gen_b_q <= 1'b0;
+    end else if (seq_all_state == EM_HASH_BUCKET) begin
+      gen_a_q <= ctrl_em_gen_a ^ rehash_new_a;
+      gen_b_q <= ctrl_em_gen_b ^ rehash_new_b;
+    end
+  end
 
   // stash compare
   always_comb begin

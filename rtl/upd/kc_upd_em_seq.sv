@@ -124,6 +124,7 @@ module kc_upd_em_seq
   logic             [     EM_ROW_W-1:0] path_row;
   logic             [EM_SLOT_IDX_W-1:0] path_slot;
   logic                                 path_pair;
+  logic                                 path_gen;
   logic             [      BOUND_W-1:0] path_depth;
   logic                                 copy_ack;
   logic             [   COPY_IDX_W-1:0] copy_idx;
@@ -275,16 +276,8 @@ module kc_upd_em_seq
     for (int s = 0; s < EM_SLOTS; s++) begin
       rb_data[s] = '0;
       if (rb_mask[s] && (mv_wide_q || (EM_SLOT_IDX_W'(s) == path_slot))) begin
-        rb_data[s] = entry_slot(
-          mv_key_q,
-          mv_wide_q,
-          mv_static_q,
-          mv_result_q,
-          s[0],
-          ST_VALID,
-          1'b0,
-          path_bank[EM_BANK_IDX_W-1] ? em_all_cmd.gen_b : em_all_cmd.gen_a
-        );
+        rb_data[s] = entry_slot(mv_key_q, mv_wide_q, mv_static_q, mv_result_q, s[0], ST_VALID, 1'b0,
+                                path_gen);
       end
     end
   end
@@ -406,11 +399,13 @@ module kc_upd_em_seq
       .em_cuckoo_path_row    (lanes_all_row[pick_lane]),
       .em_cuckoo_path_slot   (ch_disp_slot),
       .em_cuckoo_path_pair   (pick_pair),
+      .em_cuckoo_path_gen    (lanes_all_buf[pick_lane][pick_slot].gen),
       .em_cuckoo_path_pop    (path_pop),
       .cuckoo_em_path_bank   (path_bank),
       .cuckoo_em_path_row    (path_row),
       .cuckoo_em_path_slot   (path_slot),
       .cuckoo_em_path_pair   (path_pair),
+      .cuckoo_em_path_gen    (path_gen),
       .cuckoo_em_path_depth  (path_depth),
       .em_cuckoo_copy_req    (ch_copy_req),
       .em_cuckoo_copy_entry  (ch_victim_q),

@@ -6,9 +6,11 @@ rtl/upd/kc_upd_em_seq.sv
 rtl/upd/kc_upd_em_plan.sv
 rtl/upd/kc_upd_em_lanes.sv
 rtl/upd/kc_upd_em.sv
+rtl/upd/kc_upd_rehash.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_em_chk.sv
+rtl/chk/kc_upd_rehash_chk.sv
 rtl/chk/kc_upd_bind.sv
 dv/unit/upd_em/kc_upd_em_tb_pkg.sv
 dv/unit/upd_em/kc_upd_em_tb_mem.sv

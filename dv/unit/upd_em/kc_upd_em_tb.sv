@@ -70,6 +70,7 @@ module kc_upd_em_tb;
   logic                                                clr_wide;
 
   logic                                                busy;
+  logic                                                rehash_paused;
   logic                                                txn_open;
   logic            [                             15:0] em_count;
   logic                                                evt_command;
@@ -118,6 +119,22 @@ module kc_upd_em_tb;
   int unsigned                                         move_checks;
   bit                                                  seen_bad           [string];
   bit                                                  inactive_ok;
+  bit                                                  rh_phase;
+  bit                                                  rh_watch;
+  int unsigned                                         yield_seen;
+  int                                                  yield_cursor;
+  bit                                                  yield_active;
+  int unsigned                                         rh_clear_events;
+  int unsigned                                         rh_notices_ok;
+  int unsigned                                         rh_notices_full;
+  int unsigned                                         rh_watch_checks;
+  int unsigned                                         rh_moved_cmds;
+  int unsigned                                         rh_freeing_deletes;
+  int unsigned                                         rh_unmoved_cmds;
+  bit                                                  rh_watch_ok;
+  logic            [                             31:0] crc_cache          [tb_key_t];
+  logic            [                             95:0] mix_cache          [tb_key_t];
+  logic            [                             95:0] mix_seeds;
   bit                                                  stream_ok;
   logic                                                rcpt_valid_prev;
   logic                                                rcpt_ready_prev;
@@ -180,6 +197,7 @@ module kc_upd_em_tb;
       .upd_hitmem_clr_loc    (clr_loc),
       .upd_hitmem_clr_wide   (clr_wide),
       .upd_host_busy         (busy),
+      .upd_host_rehash_paused(rehash_paused),
       .upd_host_txn_open     (txn_open),
       .upd_host_em_count     (em_count),
       .upd_host_command      (evt_command),
@@ -224,6 +242,7 @@ module kc_upd_em_tb;
     end else begin
       fail_count++;
       $display("FAIL [cycle %0d] %s", cycle, what);
+      $fflush();
     end
   endfunction
 
@@ -286,7 +305,8 @@ module kc_upd_em_tb;
       for (int s = 0; s < EM_SLOTS; s++) begin
         kc_em_slot_t x;
         x = u_mem.slots[b][r][s];
-        usable[s] = !u_mem.poison[b][r][s] && tb_visible(x.state, x.tag, parity) && !x.gen;
+        usable[s] = !u_mem.poison[b][r][s] && tb_visible(x.state, x.tag, parity) &&
+            (x.gen == e.cand_gen[c]);
       end
       for (int s = 0; s < EM_SLOTS; s++) begin
         kc_em_slot_t x;
@@ -327,6 +347,8 @@ module kc_upd_em_tb;
     value_ok = 1'b1;
     model.cands(key, wide, bank, row);
     for (int c = 0; c < EM_CAND; c++) begin
+      bit gen;
+      gen = model.key_gen(key, wide, c / 2);
       for (int s = 0; s < EM_SLOTS; s++) begin
         kc_em_slot_t x;
         kc_em_slot_t y;
@@ -334,7 +356,7 @@ module kc_upd_em_tb;
         bit usable_y;
         x = u_mem.slots[bank[c]][row[c]][s];
         usable_x = !u_mem.poison[bank[c]][row[c]][s] && tb_visible(x.state, x.tag, parity) &&
-            !x.gen;
+            (x.gen == gen);
         if (!wide && usable_x && !x.wide && (x.key == key[71:0])) begin
           hits++;
           value_ok = value_ok && (x.result == want.result) && (x.is_static == want.is_static);
@@ -342,7 +364,7 @@ module kc_upd_em_tb;
         if (wide && ((s % 2) == 0)) begin
           y = u_mem.slots[bank[c]][row[c]][s+1];
           usable_y = !u_mem.poison[bank[c]][row[c]][s+1] && tb_visible(y.state, y.tag, parity) &&
-              !y.gen;
+              (y.gen == gen);
           if (usable_x && usable_y && x.wide && !x.upper && y.wide && y.upper &&
               (x.key == key[143:72]) && (y.key == key[71:0])) begin
             hits++;
@@ -530,6 +552,213 @@ module kc_upd_em_tb;
     check(stash_ok, $sformatf("%s cookie %h: stash", e.cmd.label, e.cmd.cookie));
   endfunction
 
+
+  // the model replays the rows the engine has finished
+  function automatic void rh_catch_up(int cursor, bit active);
+    int rows;
+    rows = 0;
+    while (model.rh_active && !model.rh_paused && (active ? (model.rh_cursor != cursor) : 1'b1) &&
+           (rows <= EM_ROWS)) begin
+      if (!model.rehash_row()) begin
+        check(1'b0, $sformatf("rehash: model row %0d has no room the engine found", model.rh_cursor
+              ));
+        model.rh_paused = 1'b1;
+      end
+      rows++;
+    end
+    check((model.rh_active == active) && (!active || (model.rh_cursor == cursor)), $sformatf(
+          "rehash: engine cursor %0d active %0d, model cursor %0d active %0d",
+          cursor,
+          active,
+          model.rh_cursor,
+          model.rh_active
+          ));
+  endfunction
+
+  // unsolicited receipt at the row boundary where the rehash ends or pauses
+  function automatic void check_notice(kc_rcpt_hdr_t hdr);
+    int rows;
+    bit ok;
+    rows = 0;
+    ok   = 1'b1;
+    $display("rehash notice [cycle %0d]: code %0d info %0d cookie %h", cycle, hdr.code, hdr.info,
+             hdr.cookie);
+    $fflush();
+    if (hdr.code == RC_OK) begin
+      while (model.rh_active && ok && (rows <= EM_ROWS)) begin
+        ok = model.rehash_row();
+        rows++;
+      end
+      rh_notices_ok++;
+      check(ok && (hdr.info == 16'(EM_ROWS)), $sformatf(
+            "rehash end notice: info %0d, model rows ok %0d", hdr.info, ok));
+    end else begin
+      while (model.rh_active && ok && (rows <= EM_ROWS)) begin
+        ok = model.rehash_row();
+        rows++;
+      end
+      model.rh_paused = 1'b1;
+      rh_notices_full++;
+      check(!ok && (hdr.code == RC_TABLE_FULL) && (hdr.info == 16'(model.rh_cursor)), $sformatf(
+            "rehash pause notice: code %0d info %0d, model pauses at %0d (%0d)",
+            hdr.code,
+            hdr.info,
+            model.rh_cursor,
+            !ok
+            ));
+    end
+    check(rh_phase && (hdr.cookie == model.rh_cookie) && (hdr.epoch == model.epoch) && rcpt_last,
+          $sformatf("rehash notice cookie %h epoch %0d", hdr.cookie, hdr.epoch));
+    code_expected[hdr.code]++;
+  endfunction
+
+  function automatic logic [31:0] key_crc(tb_key_t k);
+    if (!crc_cache.exists(k)) crc_cache[k] = tb_crc32c(k[EM_KEY_WIDE_W-1:0], k[EM_KEY_WIDE_W]);
+    return crc_cache[k];
+  endfunction
+
+  // every live key, at every epoch in flight, by the lookup's own cursor rule
+  function automatic void rehash_watch();
+    bit par_seen[2];
+    int stash_hits[tb_key_t];
+    tb_value_t stash_value[tb_key_t];
+    tb_key_t skip;
+    bit skip_valid;
+    par_seen[0] = 1'b0;
+    par_seen[1] = 1'b0;
+    for (int i = 0; i < HISTORY; i++) par_seen[epoch_hist[i][0]] = 1'b1;
+    skip_valid = (exp_q.size() > 0) && exp_q[0].has_cands;
+    if (mix_seeds != {seed_a, seed_b, rehash_seed}) begin
+      mix_cache.delete();
+      mix_seeds = {seed_a, seed_b, rehash_seed};
+    end
+    if ((cycle % 20000) == 0) begin
+      $display("rehash watch: cycle %0d cursor %0d active %0d way %0d", cycle, rehash_cursor,
+               rehash_active, rehash_way);
+      $fflush();
+    end
+    if (skip_valid) skip = {exp_q[0].cmd.wide, exp_q[0].cmd.key};
+    for (int p = 0; p < 2; p++) begin
+      if (!par_seen[p]) continue;
+      stash_hits.delete();
+      stash_value.delete();
+      for (int i = 0; i < STASH_N; i++) begin
+        kc_stash_entry_t x;
+        x = u_stash.entries[i];
+        if (tb_visible(x.state, x.tag, 1'(p))) begin
+          if (!stash_hits.exists({x.wide, x.key})) stash_hits[{x.wide, x.key}] = 0;
+          stash_hits[{x.wide, x.key}]++;
+          stash_value[{x.wide, x.key}] = '{result: x.result, is_static: x.is_static};
+        end
+      end
+      foreach (model.live[k]) begin
+        int hits;
+        bit value_ok;
+        bit moving;
+        logic [31:0] crc;
+        if (skip_valid && (k == skip)) continue;
+        if (!mix_cache.exists(k)) begin
+          crc = key_crc(k);
+          mix_cache[k] = {tb_mix(crc ^ seed_a), tb_mix(crc ^ seed_b), tb_mix(crc ^ rehash_seed)};
+        end
+        hits = 0;
+        value_ok = 1'b1;
+        for (int way = 0; way < 2; way++) begin
+          logic [31:0] mixed;
+          bit gen;
+          mixed = way[0] ? mix_cache[k][63:32] : mix_cache[k][95:64];
+          gen   = way[0] ? gen_b : gen_a;
+          if (rehash_active && (rehash_way == way[0]) && (mixed[9:0] < rehash_cursor)) begin
+            mixed = mix_cache[k][31:0];
+            gen   = !gen;
+          end
+          for (int l = 0; l < 2; l++) begin
+            int b;
+            int r;
+            b = 4 * way + ((l == 0) ? int'(mixed[11:10]) : int'(mixed[11:10] ^ {mixed[12], 1'b1}));
+            r = int'(mixed[9:0]);
+            for (int t = 0; t < EM_SLOTS; t += (k[EM_KEY_WIDE_W] ? 2 : 1)) begin
+              kc_em_slot_t x;
+              kc_em_slot_t y;
+              bit hit;
+              x = u_mem.slots[b][r][t];
+              hit = !u_mem.poison[b][r][t] && tb_visible(x.state, x.tag, 1'(p)) && (x.gen == gen) &&
+                  (x.wide == k[EM_KEY_WIDE_W]) && !x.upper;
+              if (k[EM_KEY_WIDE_W]) begin
+                y = u_mem.slots[b][r][t+1];
+                hit = hit && !u_mem.poison[b][r][t+1] && tb_visible(y.state, y.tag, 1'(p)) &&
+                    (y.gen == gen) && y.wide && y.upper && (x.key == k[143:72]) &&
+                    (y.key == k[71:0]);
+              end else begin
+                hit = hit && (x.key == k[71:0]);
+              end
+              if (hit) begin
+                hits++;
+                value_ok = value_ok && (x.result == model.live[k].result) &&
+                    (x.is_static == model.live[k].is_static);
+              end
+            end
+          end
+        end
+        if (stash_hits.exists(k)) begin
+          hits += stash_hits[k];
+          value_ok = value_ok && (stash_value[k] == model.live[k]);
+        end
+        moving = 1'b0;
+        if (exp_q.size() > 0) begin
+          foreach (exp_q[0].moved_key[m]) if (exp_q[0].moved_key[m] == k) moving = 1'b1;
+        end
+        rh_watch_checks++;
+        if (!value_ok || (hits == 0) || ((hits > 1) && !moving)) begin
+          if (rh_watch_ok) begin
+            $display(
+                "REHASH WATCH [cycle %0d] key %h parity %0d: %0d hits, value ok %0d, cursor %0d",
+                cycle, k, p, hits, value_ok, rehash_cursor);
+          end
+          rh_watch_ok = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // a command whose model step runs where the engine starts it, after any rehash rows
+  task automatic issue_sync(tb_cmd cmd, output tb_expect e);
+    int unsigned mark;
+    int unsigned waited;
+    mark = yield_seen;
+    foreach (cmd.beats[i]) beat_q.push_back(cmd.beats[i]);
+    waited = 0;
+    while (yield_seen == mark) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * WATCHDOG_CYCLES) begin
+        check(1'b0, "rehash: command never started");
+        finish_run();
+      end
+    end
+    rh_catch_up(yield_cursor, yield_active);
+    mem_write_mark = u_mem.write_count;
+    clear_q.delete();
+    e = issue(cmd, 1'b0);
+    if (e.has_cands && e.old_present && model.rh_active) begin
+      if (e.rh_moved) rh_moved_cmds++;
+      else rh_unmoved_cmds++;
+    end
+  endtask
+
+  task automatic wait_rcpt();
+    int unsigned waited;
+    waited = 0;
+    while ((exp_q.size() > 0) || busy || (beat_q.size() > 0)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * WATCHDOG_CYCLES) begin
+        check(1'b0, "rehash: receipt missing");
+        finish_run();
+      end
+    end
+  endtask
+
   // monitors
   always @(posedge clk) begin
     cycle++;
@@ -541,7 +770,15 @@ module kc_upd_em_tb;
       for (int c = 0; c < RCODE_N; c++) begin
         if (evt_receipt_code[c]) code_events[c]++;
       end
-      if (evt_abort || stash_abort || rehash_active || gen_a || gen_b) inactive_ok = 1'b0;
+      if (evt_abort || stash_abort) inactive_ok = 1'b0;
+      if (!rh_phase && (rehash_active || gen_a || gen_b)) inactive_ok = 1'b0;
+      if (u_dut.yield_go) begin
+        yield_seen++;
+        yield_cursor = int'(rehash_cursor);
+        yield_active = rehash_active;
+      end
+      if (clr_valid && !u_dut.rehash_idle) rh_clear_events++;
+      if (rh_watch) rehash_watch();
 
       // receipt stream rules
       if (rcpt_valid && !rcpt_valid_prev && (rcpt_space_prev == '0)) begin
@@ -556,10 +793,19 @@ module kc_upd_em_tb;
       rcpt_ready_prev = rcpt_ready;
       rcpt_data_prev  = rcpt_data;
       rcpt_space_prev = rcpt_space;
-      if (clr_valid) clear_q.push_back('{loc: clr_loc, wide: clr_wide});
+      if (clr_valid && u_dut.rehash_idle) clear_q.push_back('{loc: clr_loc, wide: clr_wide});
       if ((exp_q.size() > 0) && exp_q[0].observe && exp_q[0].has_cands) observe(exp_q[0]);
       if ((exp_q.size() > 0) && (exp_q[0].moved_key.size() > 0)) observe_moved(exp_q[0]);
-      if (rcpt_valid && rcpt_ready) check_receipt();
+      if (rcpt_valid && rcpt_ready) begin
+        kc_rcpt_hdr_t hdr;
+        hdr = kc_rcpt_hdr_t'(rcpt_data);
+        if ((hdr.opcode == OP_REHASH) && ((exp_q.size() == 0) || (exp_q[0].cmd.opcode != OP_REHASH) ||
+                                          (exp_q[0].cmd.cookie != hdr.cookie))) begin
+          check_notice(hdr);
+        end else begin
+          check_receipt();
+        end
+      end
     end
   end
 
@@ -569,10 +815,10 @@ module kc_upd_em_tb;
     return cookie;
   endfunction
 
-  function automatic tb_expect issue(tb_cmd cmd);
+  function automatic tb_expect issue(tb_cmd cmd, bit push = 1'b1);
     tb_expect e;
     e = model.run(cmd);
-    foreach (cmd.beats[i]) beat_q.push_back(cmd.beats[i]);
+    if (push) foreach (cmd.beats[i]) beat_q.push_back(cmd.beats[i]);
     exp_q.push_back(e);
     issued++;
     code_expected[e.code]++;
@@ -650,14 +896,18 @@ module kc_upd_em_tb;
     wait_idle();
   endtask
 
+  function automatic bit way_gen(logic [EM_BANK_IDX_W-1:0] b);
+    return b[EM_BANK_IDX_W-1] ? model.gen_b : model.gen_a;
+  endfunction
+
   // backdoor writes, only while the engine is idle
   function automatic void bd_slot(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r, int s,
                                   kc_em_slot_t value);
     kc_em_slot_t old;
     old = model.slot[b][r][s];
-    if ((old.state == ST_VALID) && !old.wide && !old.gen)
+    if ((old.state == ST_VALID) && !old.wide && (old.gen == way_gen(b)))
       model.filler.delete({1'b0, 72'(0), old.key});
-    if ((value.state == ST_VALID) && !value.wide && !value.gen) begin
+    if ((value.state == ST_VALID) && !value.wide && (value.gen == way_gen(b))) begin
       model.filler[{
         1'b0, 72'(0), value.key
       }] =
@@ -770,7 +1020,7 @@ module kc_upd_em_tb;
         n = 0;
       end
       1: begin
-        kc_opcode_e later[12] = '{
+        kc_opcode_e later[11] = '{
             OP_BEGIN,
             OP_COMMIT,
             OP_ABORT,
@@ -779,13 +1029,12 @@ module kc_upd_em_tb;
             OP_ACL_INSERT,
             OP_ACL_DELETE,
             OP_ACL_GROUP,
-            OP_REHASH,
             OP_SET_SPLIT,
             OP_AUDIT,
             OP_AGED
         };
         c.label = "unsupported opcode";
-        op = later[stim_rng.below(12)];
+        op = later[stim_rng.below(11)];
         n = int'(stim_rng.below(5));
       end
       2: begin
@@ -963,10 +1212,12 @@ module kc_upd_em_tb;
     bit phys_ok;
     bit logic_ok;
     int mismatches;
+    int entries;
     wait_idle();
     phys_ok    = 1'b1;
     logic_ok   = 1'b1;
     mismatches = 0;
+    entries    = 0;
     foreach (u_mem.slots[b, r, s]) begin
       if ((u_mem.slots[b][r][s] != model.slot[b][r][s]) ||
           (u_mem.poison[b][r][s] != model.poison[b][r][s])) begin
@@ -987,21 +1238,27 @@ module kc_upd_em_tb;
         for (int s = 0; s < EM_SLOTS; s++) begin
           kc_em_slot_t x;
           x = u_mem.slots[b][r][s];
-          if ((x.state == ST_EMPTY) || x.gen) continue;
+          // at a row boundary of a rehash every entry of its way is in exactly one generation
+          if ((x.state == ST_EMPTY) || ((x.gen != way_gen(
+                  3'(b)
+              )) && !(model.rh_active && (model.rh_way == (b >= EM_BANKS_PER_WAY)))))
+            continue;
           if (x.state != ST_VALID) begin
             logic_ok = 1'b0;
             $display("  pending state left at bank %0d row %0d slot %0d", b, r, s);
           end else if (!x.wide) begin
             decoded[{1'b0, 72'(0), x.key}] = '{result: x.result, is_static: x.is_static};
+            entries++;
           end else if (!x.upper) begin
             kc_em_slot_t y;
             y = u_mem.slots[b][r][s|1];
-            if (((s % 2) != 0) || (y.state != ST_VALID) || !y.wide || !y.upper || y.gen ||
+            if (((s % 2) != 0) || (y.state != ST_VALID) || !y.wide || !y.upper || (y.gen != x.gen) ||
                 (y.result != x.result) || (y.is_static != x.is_static)) begin
               logic_ok = 1'b0;
               $display("  broken wide pair at bank %0d row %0d slot %0d", b, r, s);
             end else begin
               decoded[{1'b1, x.key, y.key}] = '{result: x.result, is_static: x.is_static};
+              entries++;
             end
           end
         end
@@ -1012,10 +1269,15 @@ module kc_upd_em_tb;
       x = u_stash.entries[i];
       if (x.state == ST_VALID) begin
         decoded[{x.wide, x.key}] = '{result: x.result, is_static: x.is_static};
+        entries++;
       end else if (x.state != ST_EMPTY) begin
         logic_ok = 1'b0;
         $display("  pending state left in stash entry %0d", i);
       end
+    end
+    if (entries != decoded.size()) begin
+      logic_ok = 1'b0;
+      $display("  %0d entries hold %0d keys", entries, decoded.size());
     end
     if (decoded.size() != (model.live.size() + model.filler.size())) begin
       logic_ok = 1'b0;
@@ -1037,6 +1299,10 @@ module kc_upd_em_tb;
     check(logic_ok, $sformatf("%s: logical table (%0d live entries)", when, model.live.size()));
     check(em_count == 16'(model.em_count), $sformatf("%s: em_count", when));
     check(epoch == model.epoch, $sformatf("%s: epoch %0d, expected %0d", when, epoch, model.epoch));
+    check(
+        (seed_a == model.seed_a) && (seed_b == model.seed_b) && (gen_a == model.gen_a) &&
+              (gen_b == model.gen_b) && (rehash_active == model.rh_active),
+        $sformatf("%s: seeds, generations and rehash state", when));
   endtask
 
   task automatic phase_malformed();
@@ -1389,7 +1655,9 @@ module kc_upd_em_tb;
     model.cands(key, wide, bank, row);
     for (int c = 0; c < EM_CAND; c++) begin
       for (int s = 0; s < EM_SLOTS; s++) begin
-        if ((lane < 0) && model.slot_match(model.slot[bank[c]][row[c]][s], key, wide, 1'b0)) begin
+        if ((lane < 0) && model.slot_match(
+                model.slot[bank[c]][row[c]][s], key, wide, 1'b0, model.key_gen(key, wide, c / 2)
+            )) begin
           lane = c;
           slot = s;
         end
@@ -1482,6 +1750,249 @@ module kc_upd_em_tb;
     full_check("after in-flight poison");
   endtask
 
+
+  function automatic tb_cmd rehash_cmd(bit way, logic [SEED_W-1:0] seed);
+    tb_cmd c;
+    c = new();
+    c.build_rehash(way, seed, next_cookie());
+    return c;
+  endfunction
+
+  function automatic bit blocker_key(output tb_key_t k);
+    for (int l = 0; l < 2; l++) begin
+      for (int t = 0; t < EM_SLOTS; t++) begin
+        kc_em_slot_t x;
+        x = model.slot[model.rh_fail_bank[l]][model.rh_fail_row][t];
+        if ((x.state != ST_VALID) || (x.wide && x.upper)) continue;
+        k = x.wide ? {1'b1, x.key, model.slot[model.rh_fail_bank[l]][model.rh_fail_row][t|1].key} :
+            {1'b0, 72'(0), x.key};
+        if (model.live.exists(k)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // commands between the rehash rows until the rehash ends or pauses
+  task automatic rehash_traffic(bit stop_on_pause);
+    int unsigned n;
+    n = 0;
+    while ((model.rh_active || rehash_active) && !(stop_on_pause && model.rh_paused)) begin
+      int unsigned choice;
+      int unsigned pick;
+      tb_key_t k;
+      tb_value_t value;
+      tb_expect e;
+      choice = stim_rng.below(100);
+      pick = stim_rng.below(pool_key.size());
+      k = {pool_wide[pick], pool_key[pick]};
+      if (model.rh_paused && blocker_key(k)) begin
+        // a live key in a bucket the paused row needs
+        issue_sync(em_cmd(OP_EM_DELETE, k[EM_KEY_WIDE_W], k[EM_KEY_WIDE_W-1:0], '0), e);
+        rh_freeing_deletes++;
+      end else if (choice < 40) begin
+        value = random_value();
+        if (model.live.exists(k) && stim_rng.chance(10)) value = model.live[k];
+        issue_sync(em_cmd(OP_EM_INSERT, pool_wide[pick], pool_key[pick], value), e);
+      end else if (choice < 80) begin
+        issue_sync(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+      end else if (choice < 85) begin
+        issue_sync(bad_cmd(int'(stim_rng.below(7))), e);
+      end else begin
+        bit wide;
+        wide = stim_rng.chance(50);
+        issue_sync(em_cmd(OP_EM_INSERT, wide, fresh_key(wide), random_value()), e);
+      end
+      wait_rcpt();
+      wait_cycles(int'(stim_rng.below(400)));
+      n++;
+      if (n > 5000) begin
+        check(1'b0, "rehash does not end");
+        finish_run();
+      end
+    end
+  endtask
+
+  task automatic wait_rehash_quiet();
+    int unsigned waited;
+    waited = 0;
+    while (!u_dut.rehash_idle || u_dut.rehash_notice || busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * WATCHDOG_CYCLES) begin
+        check(1'b0, "rehash: no row boundary");
+        finish_run();
+      end
+    end
+    wait_cycles(2);
+  endtask
+
+  // whole-way rehashes with commands between the rows, then a pause on full buckets
+  task automatic phase_rehash();
+    tb_expect e;
+    int unsigned notices_full;
+    int blk_bank[$];
+    int blk_row[$];
+    int blk_slot[$];
+
+    wait_idle();
+    rh_phase = 1'b1;
+    // look-alikes of the other generation would turn visible when the generation flips
+    foreach (model.slot[b, r, s]) begin
+      if ((model.slot[b][r][s].state != ST_EMPTY) && model.slot[b][r][s].gen) begin
+        model.slot[b][r][s]  = '0;
+        u_mem.slots[b][r][s] = '0;
+      end
+    end
+    // fillers are dropped to keep the rehash short; the pause case adds its own
+    foreach (model.slot[b, r, s]) begin
+      kc_em_slot_t x;
+      x = model.slot[b][r][s];
+      if ((x.state != ST_VALID) || x.gen || (x.wide && x.upper)) continue;
+      if (x.wide ? model.filler.exists(
+              {1'b1, x.key, model.slot[b][r][s|1].key}
+          ) : model.filler.exists(
+              {1'b0, 72'(0), x.key}
+          )) begin
+        model.slot[b][r][s]  = '0;
+        u_mem.slots[b][r][s] = '0;
+        if (x.wide) begin
+          model.slot[b][r][s|1]  = '0;
+          u_mem.slots[b][r][s|1] = '0;
+        end
+      end
+    end
+    for (int i = 0; i < STASH_N; i++) begin
+      if ((model.stash[i].state == ST_VALID) && model.filler.exists(
+              {model.stash[i].wide, model.stash[i].key}
+          )) begin
+        bd_stash(i, '0);
+      end
+    end
+    model.filler.delete();
+    full_check("before rehash");
+    mix_seeds = '0;
+    rh_watch  = 1'b1;
+
+    for (int way = 0; way < 2; way++) begin
+      issue_sync(rehash_cmd(way[0], SEED_W'(stim_rng.next())), e);
+      check(e.code == RC_OK, "rehash accepted");
+      issue_sync(rehash_cmd(!way[0], SEED_W'(stim_rng.next())), e);
+      check(e.code == RC_BAD_COMMAND, "second rehash while one runs is refused");
+      wait_rcpt();
+      rehash_traffic(1'b0);
+      wait_rehash_quiet();
+      full_check($sformatf("after rehash of way %0d", way));
+    end
+
+    // both new buckets of an entry ahead of the cursor are full
+    begin
+      logic [SEED_W-1:0] seed;
+      bit found;
+      seed  = SEED_W'(stim_rng.next());
+      found = 1'b0;
+      for (int r = 0; (r < EM_ROWS) && !found; r++) begin
+        for (int i = 0; (i < EM_BANKS_PER_WAY) && !found; i++) begin
+          for (int t = 0; (t < EM_SLOTS) && !found; t++) begin
+            kc_em_slot_t x;
+            logic [31:0] mixed;
+            x = model.slot[i][r][t];
+            if ((x.state != ST_VALID) || x.wide || (x.gen != model.gen_a) || ((i == 0) && (t == 0)))
+              continue;
+            mixed = tb_mix(tb_crc32c({72'(0), x.key}, 1'b0) ^ seed);
+            if (int'(mixed[9:0]) <= r) continue;
+            found = 1'b1;
+            // an entry ahead of it in the row is copied first and erased at the failure
+            if (model.slot[0][r][0].state == ST_EMPTY) begin
+              kc_em_slot_t f;
+              f = filler_slot();
+              f.gen = model.gen_a;
+              bd_slot(3'd0, 10'(r), 0, f);
+            end
+            for (int l = 0; l < 2; l++) begin
+              int b;
+              b = (l == 0) ? int'(mixed[11:10]) : int'(mixed[11:10] ^ {mixed[12], 1'b1});
+              for (int u = 0; u < EM_SLOTS; u++) begin
+                if (model.slot[b][mixed[9:0]][u].state == ST_EMPTY) begin
+                  kc_em_slot_t f;
+                  f = filler_slot();
+                  f.gen = model.gen_a;
+                  bd_slot(3'(b), mixed[9:0], u, f);
+                  blk_bank.push_back(b);
+                  blk_row.push_back(int'(mixed[9:0]));
+                  blk_slot.push_back(u);
+                end
+              end
+            end
+          end
+        end
+      end
+      check(found, "rehash pause: an entry with full new buckets");
+      notices_full = rh_notices_full;
+      issue_sync(rehash_cmd(1'b0, seed), e);
+      check(e.code == RC_OK, "rehash toward full buckets accepted");
+      wait_rcpt();
+      rehash_traffic(1'b1);
+      wait_rehash_quiet();
+      check(model.rh_paused && rehash_paused && rehash_active && (rh_notices_full > notices_full),
+            "rehash paused with a table-full notice");
+      issue_sync(rehash_cmd(1'b1, seed), e);
+      check(e.code == RC_BAD_COMMAND, "rehash while one is paused is refused");
+      wait_rcpt();
+      full_check("while the rehash is paused");
+
+      // a delete resumes it, and the same row fails again
+      notices_full = rh_notices_full;
+      begin
+        int pick;
+        pick = find_bucket_key();
+        if (pick >= 0) begin
+          issue_sync(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+          check(e.code == RC_OK, "delete while paused");
+          wait_rcpt();
+        end
+      end
+      wait_cycles(2000);
+      wait_rehash_quiet();
+      check(rh_notices_full > notices_full, "resumed rehash pauses again at the full row");
+
+      // room made while paused, then a delete resumes it to the end
+      if (model.rh_paused) begin
+        foreach (blk_bank[i]) begin
+          if (model.filler.exists(
+                  {1'b0, 72'(0), model.slot[blk_bank[i]][blk_row[i]][blk_slot[i]].key}
+              ) && (model.slot[blk_bank[i]][blk_row[i]][blk_slot[i]].gen == model.gen_a)) begin
+            bd_slot(3'(blk_bank[i]), 10'(blk_row[i]), blk_slot[i], '0);
+          end
+        end
+      end
+      rehash_traffic(1'b0);
+      wait_rehash_quiet();
+    end
+    rh_watch = 1'b0;
+    full_check("after the paused rehash");
+    check(rh_watch_ok && (rh_watch_checks > 0), $sformatf(
+          "every live key found once at every cycle of the rehash (%0d key checks)", rh_watch_checks
+          ));
+    check(rh_clear_events == model.rh_copies, $sformatf(
+          "hit clears of rehash copies: %0d, expected %0d", rh_clear_events, model.rh_copies));
+    check(
+        (rh_notices_ok == 3) && (rh_moved_cmds >= 20) && (rh_unmoved_cmds >= 20) &&
+              (model.rh_undone > 0),
+        $sformatf(
+        "rehash counts: end notices %0d, pause notices %0d, commands on moved keys %0d, on unmoved keys %0d, copies %0d, erased %0d",
+        rh_notices_ok,
+        rh_notices_full,
+        rh_moved_cmds,
+        rh_unmoved_cmds,
+        model.rh_copies,
+        model.rh_undone
+        ));
+    $display(
+        "rehash: end notices %0d, pause notices %0d, commands on moved keys %0d, on unmoved keys %0d, copies %0d, erased %0d, freeing deletes %0d, key checks %0d",
+        rh_notices_ok, rh_notices_full, rh_moved_cmds, rh_unmoved_cmds, model.rh_copies,
+        model.rh_undone, rh_freeing_deletes, rh_watch_checks);
+  endtask
+
   initial begin
     int unsigned ops;
     model    = new(LOG_DEPTH);
@@ -1499,6 +2010,19 @@ module kc_upd_em_tb;
     stash_settle_mark = 0;
     cycle = 0;
     inactive_ok = 1'b1;
+    rh_phase = 1'b0;
+    rh_watch = 1'b0;
+    yield_seen = 0;
+    yield_cursor = 0;
+    yield_active = 1'b0;
+    rh_clear_events = 0;
+    rh_notices_ok = 0;
+    rh_notices_full = 0;
+    rh_watch_checks = 0;
+    rh_moved_cmds = 0;
+    rh_freeing_deletes = 0;
+    rh_unmoved_cmds = 0;
+    rh_watch_ok = 1'b1;
     seen_stash_add = 0;
     seen_wide_add = 0;
     seen_narrow_add = 0;
@@ -1591,6 +2115,7 @@ module kc_upd_em_tb;
     phase_chain();
     phase_poison();
     phase_poison_in_flight();
+    phase_rehash();
 
     wait_idle();
     check(command_events == issued, $sformatf(
@@ -1601,7 +2126,7 @@ module kc_upd_em_tb;
       check(code_events[c] == code_expected[c], $sformatf(
             "%0d receipt events for code %0d, expected %0d", code_events[c], c, code_expected[c]));
     end
-    check(inactive_ok, "abort, rehash and generation outputs stay inactive");
+    check(inactive_ok, "abort stays inactive, and the rehash outside its phase");
     check(
         (seen_chain >= 30) && (seen_chain_moves >= 3) && (seen_rollback >= 6) &&
               (seen_compact >= 5) && (seen_too_long >= 1) && (move_checks >= 300),

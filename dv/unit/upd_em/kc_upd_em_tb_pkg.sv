@@ -66,27 +66,28 @@ package kc_upd_em_tb_pkg;
     return ~crc;
   endfunction
 
+  localparam logic [3:0] TB_SBOX[16] = '{
+      4'hc,
+      4'h5,
+      4'h6,
+      4'hb,
+      4'h9,
+      4'h0,
+      4'ha,
+      4'hd,
+      4'h3,
+      4'he,
+      4'hf,
+      4'h8,
+      4'h4,
+      4'h7,
+      4'h1,
+      4'h2
+  };
+
   function automatic logic [31:0] tb_mix(logic [31:0] x);
-    logic [3:0] sbox[16] = '{
-        4'hc,
-        4'h5,
-        4'h6,
-        4'hb,
-        4'h9,
-        4'h0,
-        4'ha,
-        4'hd,
-        4'h3,
-        4'he,
-        4'hf,
-        4'h8,
-        4'h4,
-        4'h7,
-        4'h1,
-        4'h2
-    };
     logic [31:0] s;
-    for (int n = 0; n < 8; n++) s[4*n+:4] = sbox[x[4*n+:4]];
+    for (int n = 0; n < 8; n++) s[4*n+:4] = TB_SBOX[x[4*n+:4]];
     return s ^ ((s << 7) | (s >> 25)) ^ ((s << 19) | (s >> 13));
   endfunction
 
@@ -143,6 +144,19 @@ package kc_upd_em_tb_pkg;
         beats.push_back({1'b1, 56'b0, k[71:64]});
       end
     endfunction
+
+    function void build_rehash(bit way, logic [31:0] seed, logic [15:0] ck);
+      opcode    = OP_REHASH;
+      flags     = {7'b0, way};
+      cookie    = ck;
+      arg       = seed;
+      key       = '0;
+      wide      = 1'b0;
+      malformed = 1'b0;
+      label     = "rehash";
+      beats.delete();
+      beats.push_back({1'b1, opcode, flags, cookie, arg});
+    endfunction
   endclass
 
   class tb_expect;
@@ -160,6 +174,8 @@ package kc_upd_em_tb_pkg;
     bit                                  has_cands;
     logic            [EM_BANK_IDX_W-1:0] cand_bank      [EM_CAND];
     logic            [     EM_ROW_W-1:0] cand_row       [EM_CAND];
+    bit                                  cand_gen       [EM_CAND];
+    bit                                  rh_moved;
     bit                                  old_present;
     tb_value_t                           old_value;
     bit                                  new_present;
@@ -194,11 +210,11 @@ package kc_upd_em_tb_pkg;
   } tb_undo_t;
 
   class tb_model;
-    kc_em_slot_t                   slot      [EM_BANKS] [EM_ROWS][EM_SLOTS];
-    bit                            poison    [EM_BANKS] [EM_ROWS][EM_SLOTS];
-    kc_stash_entry_t               stash     [ STASH_N];
-    tb_value_t                     live      [tb_key_t];
-    tb_value_t                     filler    [tb_key_t];
+    kc_em_slot_t                   slot        [EM_BANKS] [EM_ROWS][EM_SLOTS];
+    bit                            poison      [EM_BANKS] [EM_ROWS][EM_SLOTS];
+    kc_stash_entry_t               stash       [ STASH_N];
+    tb_value_t                     live        [tb_key_t];
+    tb_value_t                     filler      [tb_key_t];
     int                            log_depth;
     logic            [EPOCH_W-1:0] epoch;
     int                            em_count;
@@ -207,6 +223,19 @@ package kc_upd_em_tb_pkg;
     int                            errors;
     logic            [       15:0] lfsr;
     int                            bound;
+    // rehash state, as the engine holds it between commands
+    bit                            gen_a;
+    bit                            gen_b;
+    bit                            rh_active;
+    bit                            rh_paused;
+    bit                            rh_way;
+    logic            [       31:0] rh_seed;
+    int                            rh_cursor;
+    logic            [       15:0] rh_cookie;
+    int                            rh_copies;
+    int                            rh_undone;
+    int                            rh_fail_bank[       2];
+    int                            rh_fail_row;
 
     function new(int depth);
       log_depth = depth;
@@ -217,6 +246,16 @@ package kc_upd_em_tb_pkg;
       errors    = 0;
       lfsr      = 16'hace1;
       bound     = CUCKOO_BOUND_MAX;
+      gen_a     = 1'b0;
+      gen_b     = 1'b0;
+      rh_active = 1'b0;
+      rh_paused = 1'b0;
+      rh_way    = 1'b0;
+      rh_seed   = '0;
+      rh_cursor = 0;
+      rh_cookie = '0;
+      rh_copies = 0;
+      rh_undone = 0;
       foreach (slot[b, r, s]) begin
         slot[b][r][s]   = '0;
         poison[b][r][s] = 1'b0;
@@ -232,11 +271,25 @@ package kc_upd_em_tb_pkg;
       crc = tb_crc32c(key, wide);
       for (int way = 0; way < 2; way++) begin
         mixed = tb_mix(crc ^ ((way == 0) ? seed_a : seed_b));
+        // cursor rule of the rehash
+        if (rh_active && (int'(rh_way) == way) && (int'(mixed[9:0]) < rh_cursor)) begin
+          mixed = tb_mix(crc ^ rh_seed);
+        end
         row[2*way] = mixed[9:0];
         row[2*way+1] = mixed[9:0];
         bank[2*way] = {way[0], mixed[11:10]};
         bank[2*way+1] = {way[0], mixed[11:10] ^ {mixed[12], 1'b1}};
       end
+    endfunction
+
+    // generation a key's entry carries in the given way
+    function bit key_gen(logic [EM_KEY_WIDE_W-1:0] key, bit wide, int way);
+      logic [31:0] mixed;
+      bit          gen;
+      gen = (way == 0) ? gen_a : gen_b;
+      if (!rh_active || (int'(rh_way) != way)) return gen;
+      mixed = tb_mix(tb_crc32c(key, wide) ^ ((way == 0) ? seed_a : seed_b));
+      return (int'(mixed[9:0]) < rh_cursor) ? !gen : gen;
     endfunction
 
     function kc_em_slot_t make_slot(logic [EM_KEY_WIDE_W-1:0] key, bit wide, bit upper,
@@ -264,8 +317,9 @@ package kc_upd_em_tb_pkg;
     endfunction
 
     // settled entries only; pending states never survive a command here
-    function bit slot_match(kc_em_slot_t s, logic [EM_KEY_WIDE_W-1:0] key, bit wide, bit upper);
-      return (s.state == ST_VALID) && !s.gen && (s.wide == wide) && (s.upper == upper) &&
+    function bit slot_match(kc_em_slot_t s, logic [EM_KEY_WIDE_W-1:0] key, bit wide, bit upper,
+                            bit gen);
+      return (s.state == ST_VALID) && (s.gen == gen) && (s.wide == wide) && (s.upper == upper) &&
           (s.key == ((wide && !upper) ? key[143:72] : key[71:0]));
     endfunction
 
@@ -316,6 +370,8 @@ package kc_upd_em_tb_pkg;
 
     function void put(int b, int r, int pos, bit compact, logic [EM_KEY_WIDE_W-1:0] key, bit wide,
                       tb_value_t value, kc_state_e state, logic tag, ref tb_undo_t undo[$]);
+      bit gen;
+      gen = key_gen(key, wide, b / EM_BANKS_PER_WAY);
       if (compact) begin
         int from;
         int to;
@@ -330,10 +386,13 @@ package kc_upd_em_tb_pkg;
         slot[b][r][pos+1].state = state;
         slot[b][r][pos].tag = tag;
         slot[b][r][pos+1].tag = tag;
+        slot[b][r][pos].gen = gen;
+        slot[b][r][pos+1].gen = gen;
       end else begin
         set(b, r, pos, make_slot(key, 1'b0, 1'b0, value), undo);
         slot[b][r][pos].state = state;
         slot[b][r][pos].tag   = tag;
+        slot[b][r][pos].gen   = gen;
       end
     endfunction
 
@@ -501,11 +560,29 @@ package kc_upd_em_tb_pkg;
         finish(e);
         return e;
       end
+      if (cmd.opcode == OP_REHASH) begin
+        e.observe = 1'b0;
+        if (rh_active) begin
+          e.code = RC_BAD_COMMAND;
+        end else begin
+          rh_active = 1'b1;
+          rh_paused = 1'b0;
+          rh_way    = cmd.flags[0];
+          rh_seed   = cmd.arg;
+          rh_cursor = 0;
+          rh_cookie = cmd.cookie;
+        end
+        finish(e);
+        return e;
+      end
 
       k = {cmd.wide, cmd.key};
       value = '{result: cmd.result, is_static: cmd.is_static};
       cands(cmd.key, cmd.wide, e.cand_bank, e.cand_row);
-      e.has_cands   = 1'b1;
+      for (int c = 0; c < EM_CAND; c++) e.cand_gen[c] = key_gen(cmd.key, cmd.wide, c / 2);
+      e.rh_moved = rh_active &&
+          (key_gen(cmd.key, cmd.wide, int'(rh_way)) != (rh_way ? gen_b : gen_a));
+      e.has_cands = 1'b1;
       e.old_present = live.exists(k);
       if (e.old_present) e.old_value = live[k];
       e.new_present = e.old_present;
@@ -518,11 +595,11 @@ package kc_upd_em_tb_pkg;
         poisoned = poisoned || row_poisoned(e.cand_bank[c], e.cand_row[c]);
         for (int s = 0; s < EM_SLOTS; s += (cmd.wide ? 2 : 1)) begin
           if (!found && (cmd.wide ? (slot_match(
-                  slot[e.cand_bank[c]][e.cand_row[c]][s], cmd.key, 1'b1, 1'b0
+                  slot[e.cand_bank[c]][e.cand_row[c]][s], cmd.key, 1'b1, 1'b0, e.cand_gen[c]
               ) && slot_match(
-                  slot[e.cand_bank[c]][e.cand_row[c]][s+1], cmd.key, 1'b1, 1'b1
+                  slot[e.cand_bank[c]][e.cand_row[c]][s+1], cmd.key, 1'b1, 1'b1, e.cand_gen[c]
               )) : slot_match(
-                  slot[e.cand_bank[c]][e.cand_row[c]][s], cmd.key, 1'b0, 1'b0
+                  slot[e.cand_bank[c]][e.cand_row[c]][s], cmd.key, 1'b0, 1'b0, e.cand_gen[c]
               ))) begin
             found      = 1'b1;
             e.old_lane = c;
@@ -556,6 +633,7 @@ package kc_upd_em_tb_pkg;
             remove_old(e, cmd.wide);
             live.delete(k);
             em_count--;
+            rh_paused     = 1'b0;
             e.commit      = 1'b1;
             e.new_present = 1'b0;
           end
@@ -634,6 +712,122 @@ package kc_upd_em_tb_pkg;
       if (e.commit) epoch++;
       finish(e);
       return e;
+    endfunction
+
+    // one row step of the rehash; returns 0 when an entry finds no room, with the copies erased
+    function bit rehash_row();
+      int          way;
+      int          base;
+      bit          gen;
+      kc_em_slot_t src    [EM_BANKS_PER_WAY] [EM_SLOTS];
+      bit          src_bad[EM_BANKS_PER_WAY] [EM_SLOTS];
+      tb_undo_t    undo   [               $];
+      int          copies;
+      way    = int'(rh_way);
+      base   = way * EM_BANKS_PER_WAY;
+      gen    = rh_way ? gen_b : gen_a;
+      copies = 0;
+      for (int i = 0; i < EM_BANKS_PER_WAY; i++) begin
+        for (int s = 0; s < EM_SLOTS; s++) begin
+          src[i][s]     = slot[base+i][rh_cursor][s];
+          src_bad[i][s] = poison[base+i][rh_cursor][s];
+        end
+      end
+      for (int i = 0; i < EM_BANKS_PER_WAY; i++) begin
+        for (int s = 0; s < EM_SLOTS; s++) begin
+          kc_em_slot_t x;
+          kc_em_slot_t y;
+          bit ok_x;
+          bit ok_y;
+          logic [EM_KEY_WIDE_W-1:0] key;
+          logic [31:0] mixed;
+          int best;
+          int best_free;
+          int best_pos;
+          x = src[i][s];
+          y = src[i][s^1];
+          ok_x = !src_bad[i][s] && (x.state == ST_VALID) && (x.gen == gen);
+          ok_y = !src_bad[i][s^1] && (y.state == ST_VALID) && (y.gen == gen) && y.wide;
+          if (!(ok_x && (!x.wide || (((s % 2) == 0) && !x.upper && ok_y && y.upper)))) continue;
+          key = x.wide ? {x.key, y.key} : {72'(0), x.key};
+          mixed = tb_mix(tb_crc32c(key, x.wide) ^ rh_seed);
+          best = -1;
+          best_free = -1;
+          best_pos = 0;
+          for (int l = 0; l < 2; l++) begin
+            int b;
+            int free;
+            bit f[EM_SLOTS];
+            int pos;
+            b = base + ((l == 0) ? int'(mixed[11:10]) : int'(mixed[11:10] ^ {mixed[12], 1'b1}));
+            free = 0;
+            for (int t = 0; t < EM_SLOTS; t++) begin
+              f[t] = is_free(b, int'(mixed[9:0]), t);
+              free += int'(f[t]);
+            end
+            pos = -1;
+            if (x.wide) pos = (f[0] && f[1]) ? 0 : (f[2] && f[3]) ? 2 : -1;
+            else pos = f[0] ? 0 : f[1] ? 1 : f[2] ? 2 : f[3] ? 3 : -1;
+            if ((pos >= 0) && (free > best_free)) begin
+              best = b;
+              best_free = free;
+              best_pos = pos;
+            end
+          end
+          if (best < 0) begin
+            for (int l = 0; l < 2; l++) begin
+              rh_fail_bank[l] = base + ((l == 0) ? int'(mixed[11:10]) :
+                                                   int'(mixed[11:10] ^ {mixed[12], 1'b1}));
+            end
+            rh_fail_row = int'(mixed[9:0]);
+            while (undo.size() > 0) begin
+              tb_undo_t u;
+              u = undo.pop_back();
+              slot[u.bank][u.row][u.slot] = u.old;
+            end
+            rh_copies += copies;
+            rh_undone += copies;
+            return 1'b0;
+          end
+          copies++;
+          for (int t = 0; t < (x.wide ? 2 : 1); t++) begin
+            kc_em_slot_t c;
+            c = x.wide ? ((t == 0) ? x : y) : x;
+            c.gen = !gen;
+            set(best, int'(mixed[9:0]), best_pos + t, c, undo);
+          end
+        end
+      end
+
+      // old copies cleared after the drain
+      for (int i = 0; i < EM_BANKS_PER_WAY; i++) begin
+        for (int s = 0; s < EM_SLOTS; s++) begin
+          kc_em_slot_t x;
+          kc_em_slot_t y;
+          bit ok_x;
+          bit ok_y;
+          x = src[i][s];
+          y = src[i][s^1];
+          ok_x = !src_bad[i][s] && (x.state == ST_VALID) && (x.gen == gen);
+          ok_y = !src_bad[i][s^1] && (y.state == ST_VALID) && (y.gen == gen) && y.wide;
+          if (ok_x && (!x.wide || (ok_y && (x.upper != y.upper)))) slot[base+i][rh_cursor][s] = '0;
+        end
+      end
+      rh_copies += copies;
+      if (rh_cursor == EM_ROWS - 1) begin
+        rh_active = 1'b0;
+        rh_cursor = 0;
+        if (rh_way) begin
+          gen_b  = !gen_b;
+          seed_b = rh_seed;
+        end else begin
+          gen_a  = !gen_a;
+          seed_a = rh_seed;
+        end
+      end else begin
+        rh_cursor++;
+      end
+      return 1'b1;
     endfunction
 
     function void remove_old(tb_expect e, bit wide);
