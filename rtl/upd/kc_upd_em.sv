@@ -110,6 +110,9 @@ module kc_upd_em
 
   // hash and stash pipeline
   logic                [       HASH_W-1:0] hash_crc_s1;
+  logic                [       HASH_W-1:0] hash_crc_c0;
+  logic                [EM_KEY_WIDE_W-1:0] hash_key_sel;
+  logic                                    hash_wide_sel;
   logic                [       HASH_W-1:0] hash_mix_a_s2;
   logic                [       HASH_W-1:0] hash_mix_b_s2;
   logic                [       HASH_W-1:0] hash_mix_new_s2;
@@ -166,11 +169,18 @@ module kc_upd_em
       };
 
   // key hash
+  assign hash_key_sel = (seq_all_state == EM_CH_HASH) ? seq_em_mover_key : ctrl_em_key;
+  assign hash_wide_sel = (seq_all_state == EM_CH_HASH) ? seq_all_mover_wide : ctrl_em_wide;
+
+  kc_em_crc u_crc (
+      .key_wide(hash_wide_sel),
+      .key     (hash_key_sel),
+      .crc     (hash_crc_c0)
+  );
+
   always_ff @(posedge clk) begin
-    if ((seq_all_state == EM_IDLE) && ctrl_em_start) begin
-      hash_crc_s1 <= crc32c_key(ctrl_em_key, ctrl_em_wide);
-    end else if (seq_all_state == EM_CH_HASH) begin
-      hash_crc_s1 <= crc32c_key(seq_em_mover_key, seq_all_mover_wide);
+    if (((seq_all_state == EM_IDLE) && ctrl_em_start) || (seq_all_state == EM_CH_HASH)) begin
+      hash_crc_s1 <= hash_crc_c0;
     end
   end
 

@@ -128,6 +128,7 @@ module kc_upd_rehash
   logic                                               ent_static_q;
   logic             [  EM_RESULT_W-1:0]               ent_result_q;
   logic             [       HASH_W-1:0]               crc_q;
+  logic             [       HASH_W-1:0]               crc_c;
   logic             [       HASH_W-1:0]               mix_q;
   kc_em_bucket_t                                      bucket;
   logic             [       BANK_W-1:0]               dst_bank_q       [  DST_N];
@@ -428,9 +429,15 @@ module kc_upd_rehash
   end
 
   // new-seed hash of the entry
+  kc_em_crc u_crc (
+      .key_wide(ent_wide_q),
+      .key     (ent_key_q),
+      .crc     (crc_c)
+  );
+
   always_ff @(posedge clk) begin
     if (state_q == RH_CRC) begin
-      crc_q <= crc32c_key(ent_key_q, ent_wide_q);
+      crc_q <= crc_c;
     end
     if (state_q == RH_MIX) begin
       mix_q <= hash_mix(crc_q ^ seed_q);

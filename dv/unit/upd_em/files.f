@@ -1,5 +1,6 @@
 --top-module kc_upd_em_tb
 rtl/common/kc_pkg.sv
+rtl/em/kc_em_crc.sv
 rtl/upd/kc_upd_em_pkg.sv
 rtl/upd/kc_upd_cuckoo.sv
 rtl/upd/kc_upd_em_seq.sv
