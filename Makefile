@@ -81,6 +81,7 @@ alpm-policy:
 	$(BUILD)/alpm/alloc_model
 
 include syn/synth.mk
+include dv/formal/formal.mk
 
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants $(JOBS)

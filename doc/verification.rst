@@ -89,6 +89,13 @@ one row and the init sweep over random contents. ``dv/unit/upd_em`` checks the u
 table memory and its own expected model, in two builds (a full row log and a one-row log for ``TXN_TOO_LARGE``),
 and looks up the key in flight at every epoch still in the pipe in every cycle.
 
+Formal proofs
+-------------
+
+``make formal`` proves the properties listed in :doc:`formal` with SymbiYosys, on the FIFO, a small table-memory
+bank, the stash and the command queues. Each property is also a concurrent assertion of a checker module, so the
+simulations check it too.
+
 Protocol models
 ---------------
 

@@ -16,7 +16,7 @@ mutate_one() {
   local work=$build/$id
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r rtl dv sw Makefile "$work"/
+  cp -r rtl dv sw syn Makefile "$work"/
 
   # the recorded line, or after edits above it the nearest line that still holds the old text
   local at

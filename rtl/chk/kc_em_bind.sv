@@ -13,18 +13,22 @@ bind kc_em_lkp kc_em_lkp_chk u_em_lkp_chk (
 );
 
 bind kc_em_stash kc_em_stash_chk u_em_stash_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .upd_stash_we         (upd_stash_we),
-    .upd_stash_idx        (upd_stash_idx),
-    .upd_stash_entry      (upd_stash_entry),
-    .upd_stash_settle     (upd_stash_settle),
-    .upd_stash_abort      (upd_stash_abort),
-    .stash_upd_entries    (stash_upd_entries),
-    .em_stash_lkp_valid_s8(em_stash_lkp_valid_s8),
-    .stash_match_s9       (stash_match_s9),
-    .stash_em_lkp_hit_s10 (stash_em_lkp_hit_s10),
-    .stash_em_lkp_idx_s10 (stash_em_lkp_idx_s10)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .upd_stash_we           (upd_stash_we),
+    .upd_stash_idx          (upd_stash_idx),
+    .upd_stash_entry        (upd_stash_entry),
+    .upd_stash_settle       (upd_stash_settle),
+    .upd_stash_abort        (upd_stash_abort),
+    .stash_upd_entries      (stash_upd_entries),
+    .em_stash_lkp_valid_s8  (em_stash_lkp_valid_s8),
+    .em_stash_lkp_wide_s8   (em_stash_lkp_wide_s8),
+    .em_stash_lkp_parity_s8 (em_stash_lkp_parity_s8),
+    .em_stash_lkp_key_s8    (em_stash_lkp_key_s8),
+    .stash_match_s9         (stash_match_s9),
+    .stash_em_lkp_hit_s10   (stash_em_lkp_hit_s10),
+    .stash_em_lkp_idx_s10   (stash_em_lkp_idx_s10),
+    .stash_em_lkp_result_s10(stash_em_lkp_result_s10)
 );
 
 bind kc_hitmem kc_hitmem_chk u_hitmem_chk (

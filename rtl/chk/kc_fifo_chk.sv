@@ -20,9 +20,11 @@ module kc_fifo_chk #(
 
   localparam logic [COUNT_W-1:0] CountFull = COUNT_W'(DEPTH);
 
-  logic chk_live;
-  logic push;
-  logic pop;
+  logic                          chk_live;
+  logic                          push;
+  logic                          pop;
+  logic [COUNT_W-1:0]            chk_level;
+  logic [  DEPTH-1:0][WIDTH-1:0] chk_queue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,6 +36,25 @@ module kc_fifo_chk #(
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
+
+  // reference queue, head in entry 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_level <= '0;
+    end else begin
+      chk_level <= chk_level + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push && (COUNT_W'(i) == chk_level - COUNT_W'(pop))) begin
+        chk_queue[i] <= in_data;
+      end else if (pop && (i + 1 < DEPTH)) begin
+        chk_queue[i] <= chk_queue[(i+1)%DEPTH];
+      end
+    end
+  end
 
   a_known :
   assert property (@(posedge clk) disable iff (!chk_live) !$isunknown(
@@ -65,6 +86,16 @@ module kc_fifo_chk #(
 
   a_out_valid_count :
   assert property (@(posedge clk) disable iff (!chk_live) out_valid == (count != '0));
+
+  a_in_ready_count :
+  assert property (@(posedge clk) disable iff (!chk_live) in_ready == (count != CountFull));
+
+  // order, nothing lost or duplicated
+  a_level :
+  assert property (@(posedge clk) disable iff (!chk_live) count == chk_level);
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!chk_live) out_valid |-> out_data == chk_queue[0]);
 
   // valid held until ready on both sides
   a_out_held :

@@ -33,14 +33,18 @@ module kc_host_cmd_chk
 
   localparam int CmdLevelW = $clog2(CMD_FIFO_DEPTH + 1);
   localparam int RcptLevelW = $clog2(RCPT_FIFO_DEPTH + 1);
+  localparam int BeatW = AXIS_DATA_W + 1;
 
-  logic                  chk_live;
-  logic                  chk_cmd_in;
-  logic                  chk_cmd_out;
-  logic                  chk_rcpt_in;
-  logic                  chk_rcpt_out;
-  logic [ CmdLevelW-1:0] chk_cmd_level;
-  logic [RcptLevelW-1:0] chk_rcpt_level;
+  logic                                  chk_live;
+  logic                                  chk_cmd_in;
+  logic                                  chk_cmd_out;
+  logic                                  chk_rcpt_in;
+  logic                                  chk_rcpt_out;
+  logic [      CmdLevelW-1:0]            chk_cmd_level;
+  logic [     RcptLevelW-1:0]            chk_rcpt_level;
+
+  logic [ CMD_FIFO_DEPTH-1:0][BeatW-1:0] chk_cmd_queue;
+  logic [RCPT_FIFO_DEPTH-1:0][BeatW-1:0] chk_rcpt_queue;
 
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
@@ -64,6 +68,24 @@ module kc_host_cmd_chk
     end else begin
       chk_cmd_level  <= chk_cmd_level + CmdLevelW'(chk_cmd_in) - CmdLevelW'(chk_cmd_out);
       chk_rcpt_level <= chk_rcpt_level + RcptLevelW'(chk_rcpt_in) - RcptLevelW'(chk_rcpt_out);
+    end
+  end
+
+  // reference queues, head in entry 0
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < CMD_FIFO_DEPTH; i++) begin
+      if (chk_cmd_in && (CmdLevelW'(i) == chk_cmd_level - CmdLevelW'(chk_cmd_out))) begin
+        chk_cmd_queue[i] <= {s_axis_cmd_tlast, s_axis_cmd_tdata};
+      end else if (chk_cmd_out && (i + 1 < CMD_FIFO_DEPTH)) begin
+        chk_cmd_queue[i] <= chk_cmd_queue[(i+1)%CMD_FIFO_DEPTH];
+      end
+    end
+    for (int i = 0; i < RCPT_FIFO_DEPTH; i++) begin
+      if (chk_rcpt_in && (RcptLevelW'(i) == chk_rcpt_level - RcptLevelW'(chk_rcpt_out))) begin
+        chk_rcpt_queue[i] <= {upd_rcpt_last, upd_rcpt_data};
+      end else if (chk_rcpt_out && (i + 1 < RCPT_FIFO_DEPTH)) begin
+        chk_rcpt_queue[i] <= chk_rcpt_queue[(i+1)%RCPT_FIFO_DEPTH];
+      end
     end
   end
 
@@ -138,6 +160,14 @@ module kc_host_cmd_chk
     chk_rcpt_level <= RcptLevelW'(RCPT_FIFO_DEPTH)
     && rcpt_fifo_space == RcptLevelW'(RCPT_FIFO_DEPTH) - chk_rcpt_level
     && m_axis_rcpt_tvalid == (chk_rcpt_level != '0));
+
+  a_cmd_order :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    cmd_upd_valid |-> {cmd_upd_last, cmd_upd_data} == chk_cmd_queue[0]);
+
+  a_rcpt_order :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    m_axis_rcpt_tvalid |-> {m_axis_rcpt_tlast, m_axis_rcpt_tdata} == chk_rcpt_queue[0]);
 
   a_rcpt_full :
   assert property (@(posedge clk) disable iff (!chk_live)

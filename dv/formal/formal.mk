@@ -1,0 +1,13 @@
+# formal proofs with SymbiYosys, one sby file per unit, its default tasks in parallel
+FORMAL_UNITS := kc_fifo kc_tmem_bank kc_em_stash kc_host_cmd
+FORMAL_OUT = $(abspath $(BUILD))/formal
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_UNITS))
+
+# sby exits non-zero on a failed, undecided, timed-out or broken task
+formal: $(addprefix formal-,$(FORMAL_UNITS))
+	@echo "formal: every proof and cover passed"
+
+$(addprefix formal-,$(FORMAL_UNITS)): formal-%:
+	mkdir -p $(FORMAL_OUT)
+	cd dv/formal && sby -f --prefix $(FORMAL_OUT)/$* $*.sby

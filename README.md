@@ -54,6 +54,8 @@ lookup, resolver, single-command transactions and the host side. The ALPM and AC
 - EM insert, modify and delete as single-command transactions, with receipts in order and malformed-command handling.
 - EM inserts compact 72-bit entries inside a row to free a pair, and run a random-walk cuckoo chain of up to
   `CUCKOO_BOUND` moves, every moving entry protected by a stash copy, rolled back move by move at the bound.
+- `REHASH` moves one way to a new seed in the background between commands, row by row behind a cursor, with a
+  generation bit per slot, a drain before old copies are cleared, and a pause with a notice when a row does not fit.
 - AXI4-Lite registers with 64-bit counters read through a snapshot, AXI4-Stream command and receipt queues, irq, and
   the C register header `sw/kc_alpm_regs.h`.
 
@@ -69,17 +71,19 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the versio
 | `dv/` | C++ reference model, Verilator harness and tests, unit testbenches, protocol models, mutants |
 | `doc/` | specification (reStructuredText) |
 | `sw/` | C register header |
-| `syn/` | synthesis and layout set-up (not yet populated) |
+| `syn/` | synthesis and timing set-up for the OpenROAD flow (`make synth`) |
 
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and, for `make model`, rumur.
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
-This is the command that CI runs. `make model` runs the Murphi protocol models and is not part of CI.
+This is the command that CI runs. Outside CI, `make model` runs the Murphi protocol models (it needs rumur),
+`make coverage` measures line and branch coverage, `make synth` synthesizes and times the full design with the
+OpenROAD flow, and `make alpm-policy` runs the ALPM allocator model.
 
 ## Measured results
 
@@ -100,12 +104,15 @@ Features not built yet, and what they leave missing:
   `BAD_COMMAND`.
 - Multi-command transactions (`BEGIN`, `COMMIT`, `ABORT`, all-or-nothing) are answered `BAD_COMMAND`; every command
   is its own transaction.
-- Exact match: no `REHASH`. The EM fill figures are measured in the update engine's unit testbench, with inserts
-  batched and no lookup traffic, not at the top level.
+- The EM fill figures are measured in the update engine's unit testbench, with inserts batched and no lookup traffic,
+  not at the top level. A rehash's placement cannot be predicted by the reference model, so from a `REHASH` until the
+  next reset the top-level model checks the keys and results of every lookup but not where entries sit.
 - No aging scan and no `AUDIT`. Nothing clears an uncorrectable slot, so a key whose buckets hold one can neither be
   inserted nor deleted until a reset.
 - Hit and age bits are kept but not readable by the host. Profile rows are write-only.
-- Not run yet: `make synth`, `make pnr`, coverage, formal proofs, and the gate-level check from unknown state.
+- Not run yet: `make pnr` and the gate-level check from unknown state. The formal proofs cover the FIFO, a table
+  memory bank, the stash and the command queues only (`doc/formal.rst`). `make coverage` exists but is
+  not part of CI yet, and one cover point of the update engine (`c_settle_wait_bank`) is never hit.
 - The harness does not check assertions in the first two clock edges after power-up, because a reset synchronizer that
   powers up low gives the flops behind it no reset edge in simulation.
 - The protocol models leave out the rehash cursor and generation bit, all-or-nothing transactions, chains of more
