@@ -37,7 +37,7 @@ while IFS=$'\t' read -r unit share test files; do
     if [ "$class" = control ]; then want=$(( (share + 1) / 2 )); else want=$(( share / 2 )); fi
     # candidate lines: code lines with at least one applicable operator
     cand=$(for f in $files; do
-      awk -v f="$f" '{ line = $0; sub(/\/\/.*/, "", line) }
+      awk -v f="$f" '{ line = $0; sub(/\/\/.*/, "", line); sub(/^[ \t]+/, "", line) }
         line ~ /^[ \t]*$/ || line ~ /^[ \t]*(import|module|endmodule|package|localparam|parameter|typedef|input|output|`)/ { next }
         { printf "%s\t%d\t%s\n", f, NR, line }' "$f"
     done | while IFS=$'\t' read -r f n line; do
@@ -50,7 +50,7 @@ while IFS=$'\t' read -r unit share test files; do
     picked=$(shuf -n "$want" --random-source=<(yes "kc-$unit-$class") <<<"$cand")
     while IFS=$'\t' read -r f n; do
       [ -n "$f" ] || continue
-      line=$(sed -n "${n}p" "$f" | sed 's/\/\/.*//')
+      line=$(sed -n "${n}p" "$f" | sed 's/\/\/.*//; s/^[ \t]*//')
       ops=$(operators | while IFS=$'\t' read -r pat rep; do
         if [[ "$line" == *"$pat"* ]]; then printf '%s\t%s\n' "$pat" "$rep"; fi
       done)

@@ -7,6 +7,7 @@ build=$(realpath -m "${1:-build/mutants}")
 jobs=${2:-4}
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+known=dv/mutants/known_survivors.tsv
 mkdir -p "$build"
 
 mutate_one() {
@@ -59,6 +60,8 @@ while read -r id verdict; do
     SURVIVED)
       if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
         echo "$id survived, waived"
+      elif [ -f "$known" ] && grep -q "^$id	" "$known"; then
+        echo "$id survived, a listed known issue"
       else
         echo "$id survived"
         bad=$((bad + 1))

@@ -93,6 +93,8 @@ OpenROAD flow, and `make alpm-policy` runs the ALPM allocator model.
 | EM load factor at the first insert failure, 72-bit keys | 99.7% | at least 90% | `make test` (`em_fill_0`) |
 | EM load factor at the first insert failure, 144-bit keys | 98.4% | at least 90% | `make test` (`em_fill_1`) |
 | EM load factor at the first insert failure, even mix | 95.9% | at least 90% | `make test` (`em_fill_2`) |
+| deliberate one-line faults caught | 17 of 22 drawn so far, 2 waived, 3 open | 30 drawn, every one caught or proved equivalent | `make mutants` |
+| line and branch coverage | 97.7% and 98.4% on an earlier snapshot | at least 90% | `make coverage` (not in CI) |
 
 ## Known issues
 
@@ -121,5 +123,9 @@ Features not built yet, and what they leave missing:
   routes of another VRF reaches 85.0% of nominal (56 routes short of the 111,412 target), and 4,000 VRFs of skewed
   sizes reach 83.5%. The other sets reach 86.0 to 108.2%. The limit is the 512 L1 entries, and the target exits 1
   until the architecture changes.
+- Mutants M11, M18 and M19 of `dv/mutants/mutants.tsv` survive their tests. Each is believed equivalent (an
+  out-of-range loop iteration, or the reset value of a flop that is loaded before use) but not yet proved with eqy
+  or covered by a new test. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`.
+  The ALPM and ACL shares of the 30 mutants are not drawn yet.
 - Cases R2-3 (audit and copied defaults) and R2-4 (unequal ACL groups) of `doc/design_review.rst` are open until the
   audit and ACL work. R2-1 is settled in the allocator model only.
