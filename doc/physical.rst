@@ -131,32 +131,29 @@ fast corner, both with an ideal clock and without wire load.
    * - Quantity
      - Value
    * - Cells, macros included
-     - 525,914
+     - 548,619
    * - Flops
-     - 63,041 (57,336 without reset, 5,705 with asynchronous clear)
+     - 66,429 (60,487 without reset, 5,942 with asynchronous clear)
    * - Macros
      - 69: 64 ``fakeram7_256x256`` and 5 ``fakeregfile_64x64``
    * - Area
-     - 245,523 um2: macros 177,267, standard cells 68,256 (sequential 23,062)
+     - 248,694 um2
    * - Setup, slow corner
-     - worst slack -1,696.9 ps, total -51,885.9 ps, 32 failing endpoints
+     - worst slack +1,190.1 ps (``s_axi_araddr`` to ``s_axi_arready``), no failing endpoint
    * - Hold, fast corner
-     - worst slack +5.5 ps, no failing endpoint
+     - worst slack +3.4 ps, no failing endpoint
    * - Run time
-     - 1,641 s, of which 1,476 s is the Yosys step (ABC mapping)
+     - 1,771 s
 
 Synthesis keeps only logic that reaches an output, so two macro groups of the mapping table are missing from these
 figures. The hit and age memory (16 macros) is read only by the aging scan port, which nothing outside
 ``kc_hitmem`` uses yet, and ten of the fifteen key-profile columns hold only the LPM and ACL byte selects, whose
 engines are not built. Both return, with their logic, when those units are connected.
 
-Every failing endpoint is a bit of ``hash_crc_s1`` in ``kc_upd_em``, the first hash stage of the update engine. It
-computes ``crc32c_key`` of ``kc_pkg`` in one cycle with the key length chosen at run time, which synthesizes to a
-serial chain of about 80 gates (4,175 ps from ``seq_em_mover_key`` and ``cmd_key_q``). The lookup pipe's
-``kc_em_hash`` computes the same CRC as two constant XOR matrices, one per key length, and meets timing. The next
-worst path has +175.5 ps, from ``seq_all_mover_wide`` in the update sequencer through a long buffer chain to
-``seq_lanes_wr``. No endpoint of the lookup pipe, the table memory or the host side is within 590 ps of failing, and
-every macro path has more than 1,400 ps of slack.
+The first run failed setup by 1,696.9 ps on 32 endpoints, every one a bit of the update engine's first hash stage.
+The package function ``crc32c_key`` with the key length chosen at run time synthesized to a serial chain of about 80
+gates. The update engine and the rehash now compute the CRC through ``kc_em_crc``, two constant XOR matrices of
+balanced parity trees, as the lookup pipe does, and the figures above are from the run after that change.
 
 Not run
 -------

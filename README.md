@@ -94,6 +94,9 @@ OpenROAD flow, and `make alpm-policy` runs the ALPM allocator model.
 | EM load factor at the first insert failure, 144-bit keys | 98.4% | at least 90% | `make test` (`em_fill_1`) |
 | EM load factor at the first insert failure, even mix | 95.9% | at least 90% | `make test` (`em_fill_2`) |
 | deliberate one-line faults caught | 17 of 22 drawn so far, 2 waived, 3 open | 30 drawn, every one caught or proved equivalent | `make mutants` |
+| setup slack at 400 MHz, slow corner, after synthesis | +1,190 ps worst, no failing endpoint | no negative slack | `make synth` |
+| hold slack, fast corner, after synthesis | +3.4 ps worst | no negative slack | `make synth` |
+| cells and area after synthesis | 548,619 cells, 69 macros, 248,694 um2 | | `make synth` |
 | line and branch coverage | 97.7% and 98.4% on an earlier snapshot | at least 90% | `make coverage` (not in CI) |
 
 ## Known issues
@@ -112,7 +115,9 @@ Features not built yet, and what they leave missing:
 - No aging scan and no `AUDIT`. Nothing clears an uncorrectable slot, so a key whose buckets hold one can neither be
   inserted nor deleted until a reset.
 - Hit and age bits are kept but not readable by the host. Profile rows are write-only.
-- Not run yet: `make pnr` and the gate-level check from unknown state. The formal proofs cover the FIFO, a table
+- Not run yet: `make pnr` and the gate-level check from unknown state. The synthesis figures have an ideal clock and
+  no wire load, and at about 550,000 cells layout will have to run at reduced sizes or unit by unit. The synthesis
+  raises the flow's memory limit to 9,216 bits so that the stash keys and the command queue stay flop arrays. The formal proofs cover the FIFO, a table
   memory bank, the stash and the command queues only (`doc/formal.rst`). `make coverage` exists but is
   not part of CI yet, and one cover point of the update engine (`c_settle_wait_bank`) is never hit.
 - The harness does not check assertions in the first two clock edges after power-up, because a reset synchronizer that
