@@ -114,12 +114,16 @@ Features not built yet, and what they leave missing:
   next reset the top-level model checks the keys and results of every lookup but not where entries sit.
 - No aging scan and no `AUDIT`. Nothing clears an uncorrectable slot, so a key whose buckets hold one can neither be
   inserted nor deleted until a reset.
-- Hit and age bits are kept but not readable by the host. Profile rows are write-only.
+- Hit and age bits are kept but not readable by the host, and they stay with the slot when a cuckoo move or a
+  compaction moves an entry (a rehash copy clears them). Profile rows are write-only.
+- A rehash that pauses on a full row and resumes after a delete is tested in the update engine's unit testbench
+  only, not at the top level.
 - Not run yet: `make pnr` and the gate-level check from unknown state. The synthesis figures have an ideal clock and
   no wire load, and at about 550,000 cells layout will have to run at reduced sizes or unit by unit. The synthesis
-  raises the flow's memory limit to 9,216 bits so that the stash keys and the command queue stay flop arrays. The formal proofs cover the FIFO, a table
-  memory bank, the stash and the command queues only (`doc/formal.rst`). `make coverage` exists but is
-  not part of CI yet, and one cover point of the update engine (`c_settle_wait_bank`) is never hit.
+  raises the flow's memory limit to 9,216 bits so that the stash keys and the command queue stay flop arrays.
+- The formal proofs cover the FIFO, a table-memory bank, the stash and the command queues only (`doc/formal.rst`).
+  `make coverage` exists but is not part of CI yet, and one cover point of the update engine (`c_settle_wait_bank`)
+  is never hit.
 - The harness does not check assertions in the first two clock edges after power-up, because a reset synchronizer that
   powers up low gives the flops behind it no reset edge in simulation.
 - The protocol models leave out the rehash cursor and generation bit, all-or-nothing transactions, chains of more
