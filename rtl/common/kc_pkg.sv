@@ -55,6 +55,44 @@ package kc_pkg;
   localparam int STASH_MOVE_RESERVE = 4;
   localparam int CUCKOO_BOUND_MAX = 64;
 
+  // alpm tables
+  localparam int LPM_KEY_LEN_W = 7;
+  localparam int LPM_V4_KEY_LEN = VRF_W + LPM_V4_LEN_MAX;
+  localparam int LPM_V6_KEY_LEN = VRF_W + LPM_V6_LEN_MAX;
+  localparam int L1_N = 512;
+  localparam int L1_IDX_W = $clog2(L1_N);
+  localparam int L2_BANKS = 4;
+  localparam int L2_BANK_IDX_W = $clog2(L2_BANKS);
+  localparam int L2_ROWS = 320;
+  localparam int L2_ROW_W = $clog2(L2_ROWS);
+  localparam int L2_PIVOTS = 16;
+  localparam int L2_PIVOT_IDX_W = $clog2(L2_PIVOTS);
+  localparam int L3_HALVES = 2;
+  localparam int L3_ROWS = 6144;
+  localparam int L3_ROW_W = $clog2(L3_ROWS);
+  localparam int L3_SLOTS = 16;
+  localparam int L3_SLOT_IDX_W = $clog2(L3_SLOTS);
+  localparam int L3_BUCKETS = L3_HALVES * L3_ROWS;
+  localparam int L3_BKT_W = $clog2(L3_BUCKETS);
+  localparam int L3_PART_W = 32;
+  localparam int VRF_N = 1 << VRF_W;
+  localparam int VRF_FAMILIES = 2;
+  localparam logic [L3_ROW_W-1:0] L3_SPLIT_RESET = L3_ROW_W'(L3_ROWS);
+
+  // acl tables
+  localparam int ACL_BANKS = 32;
+  localparam int ACL_BANK_IDX_W = $clog2(ACL_BANKS);
+  localparam int ACL_LANES = ACL_BANKS / 2;
+  localparam int ACL_ROWS = 64;
+  localparam int ACL_ROW_W = $clog2(ACL_ROWS);
+  localparam int ACL_SLOTS = 4;
+  localparam int ACL_SLOT_IDX_W = $clog2(ACL_SLOTS);
+  localparam int ACL_GROUPS = 16;
+  localparam int ACL_GROUP_IDX_W = $clog2(ACL_GROUPS);
+  localparam int ACL_OVF_N = 256;
+  localparam int ACL_OVF_IDX_W = $clog2(ACL_OVF_N);
+  localparam int ACL_RULES = 4096;
+
   // table memory
   localparam int SUB_BANKS = 2;
   localparam int INIT_SWEEP_ROWS = 3072;
@@ -194,6 +232,123 @@ package kc_pkg;
     kc_em_hit_loc_t         loc;
   } kc_em_res_t;
 
+  // alpm formats
+  // keys are {vrf, address} with the address msb-aligned, so an ipv4 key leaves its low 32 bits zero
+  typedef logic [LPM_KEY_W-1:0] kc_lpm_full_key_t;
+
+  typedef struct packed {
+    logic [L2_BANKS-1:0]               row_valid;
+    logic [L2_BANKS-1:0][L2_ROW_W-1:0] row;
+    logic                              def_valid;
+    logic [NEXTHOP_W-1:0]              def_nexthop;
+  } kc_lpm_l1_ver_t;
+
+  // the entry's own state follows the common rule; nxt is a pending version picked by the parity rule
+  typedef struct packed {
+    kc_state_e                state;
+    logic                     tag;
+    logic                     ipv6;
+    logic [LPM_KEY_LEN_W-1:0] len;
+    kc_lpm_full_key_t         key;
+    logic                     next_valid;
+    logic                     next_tag;
+    kc_lpm_l1_ver_t           cur;
+    kc_lpm_l1_ver_t           nxt;
+  } kc_lpm_l1_entry_t;
+
+  // l2 rows are copy-on-write, so a pivot carries no pending state
+  typedef struct packed {
+    logic                     valid;
+    logic [LPM_KEY_LEN_W-1:0] len;
+    kc_lpm_full_key_t         key;
+    logic                     bkt_valid;
+    logic [L3_BKT_W-1:0]      bkt;
+    logic                     def_valid;
+    logic [NEXTHOP_W-1:0]     def_nexthop;
+  } kc_lpm_pivot_t;
+
+  localparam int L2_PIVOT_W = $bits(kc_lpm_pivot_t);
+  typedef kc_lpm_pivot_t [L2_PIVOTS-1:0] kc_lpm_l2_row_t;
+
+  // an ipv4 route takes one slot; an ipv6 route takes slot s of both halves, the upper address word in half 0
+  typedef struct packed {
+    kc_state_e                state;
+    logic                     tag;
+    logic [LPM_KEY_LEN_W-1:0] len;
+    logic [L3_PART_W-1:0]     addr;
+    logic [NEXTHOP_W-1:0]     nexthop;
+  } kc_lpm_route_t;
+
+  localparam int L3_SLOT_W = $bits(kc_lpm_route_t);
+  // bucket numbers are absolute: row bkt[13:1], an ipv4 bucket in half bkt[0], an ipv6 bucket in both halves
+  typedef kc_lpm_route_t [L3_SLOTS-1:0] kc_lpm_l3_row_t;
+
+  // one versioned default per family; next is picked by the parity rule
+  typedef struct packed {
+    logic                 cur_valid;
+    logic [NEXTHOP_W-1:0] cur_nexthop;
+    logic                 next_pending;
+    logic                 next_tag;
+    logic                 next_valid;
+    logic [NEXTHOP_W-1:0] next_nexthop;
+  } kc_lpm_vrf_def_t;
+
+  localparam int VRF_DEF_W = $bits(kc_lpm_vrf_def_t);
+  typedef kc_lpm_vrf_def_t [VRF_FAMILIES-1:0] kc_lpm_vrf_row_t;
+
+  // acl formats
+  // a bank slot holds the value under its group's mask; the group gives the mask and width
+  typedef struct packed {
+    kc_state_e                 state;
+    logic                      tag;
+    logic                      wide;
+    logic [ACL_PRIO_W-1:0]     priority_value;
+    logic [RULE_ID_W-1:0]      rule_id;
+    logic [ACL_ACTION_W-1:0]   action;
+    logic [ACL_KEY_WIDE_W-1:0] value;
+  } kc_acl_slot_t;
+
+  localparam int ACL_SLOT_W = $bits(kc_acl_slot_t);
+  typedef kc_acl_slot_t [ACL_SLOTS-1:0] kc_acl_row_t;
+
+  typedef struct packed {
+    kc_state_e                 state;
+    logic                      tag;
+    logic                      wide;
+    logic [ACL_PRIO_W-1:0]     priority_value;
+    logic [RULE_ID_W-1:0]      rule_id;
+    logic [ACL_ACTION_W-1:0]   action;
+    logic [ACL_KEY_WIDE_W-1:0] value;
+    logic [ACL_KEY_WIDE_W-1:0] mask;
+  } kc_acl_ovf_entry_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      wide;
+    logic [ACL_KEY_WIDE_W-1:0] mask;
+  } kc_acl_group_cfg_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [ACL_GROUP_IDX_W-1:0] group;
+    logic [SEED_W-1:0]          seed;
+  } kc_acl_bank_cfg_t;
+
+  // acl action word
+  typedef enum logic [1:0] {
+    ACL_PERMIT   = 2'd0,
+    ACL_DENY     = 2'd1,
+    ACL_REDIRECT = 2'd2,
+    ACL_TRAP     = 2'd3
+  } kc_acl_disp_e;
+
+  typedef struct packed {
+    kc_acl_disp_e         disp;
+    logic                 copy_cpu;
+    logic [4:0]           class_value;
+    logic [NEXTHOP_W-1:0] nexthop;
+  } kc_acl_action_t;
+
   // lpm and acl results
   typedef enum logic [2:0] {
     LPM_SRC_MISS        = 3'd0,
@@ -318,6 +473,13 @@ package kc_pkg;
     logic [12:0] row;
     logic [3:0]  slot;
   } kc_ecc_event_t;
+
+  // one row of the transaction log
+  typedef struct packed {
+    kc_table_e   table_id;
+    logic [4:0]  bank;
+    logic [12:0] row;
+  } kc_txn_row_t;
 
   typedef struct packed {
     logic       arm;

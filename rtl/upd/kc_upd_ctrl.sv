@@ -90,12 +90,6 @@ module kc_upd_ctrl
     ST_NOTE
   } kc_upd_state_e;
 
-  typedef struct packed {
-    kc_table_e             table_id;
-    logic [LOG_BANK_W-1:0] bank;
-    logic [LOG_ROW_W-1:0]  row;
-  } kc_txn_row_t;
-
   kc_upd_state_e state_q;
   kc_upd_state_e state_d;
 
