@@ -133,6 +133,8 @@ package kc_pkg;
   } kc_byte_sel_t;
 
   typedef struct packed {
+    logic                         res_em_first;
+    logic                         res_em_fallback;
     logic                         em_enable;
     logic                         em_wide;
     logic                         lpm_enable;
@@ -374,8 +376,30 @@ package kc_pkg;
     logic [RULE_ID_W-1:0]    rule_id;
   } kc_acl_res_t;
 
+  // merged decision
+  typedef enum logic [1:0] {
+    DEC_FORWARD = 2'd0,
+    DEC_DROP    = 2'd1,
+    DEC_TRAP    = 2'd2
+  } kc_decision_e;
+
+  typedef enum logic [2:0] {
+    FWD_NONE         = 3'd0,
+    FWD_EM           = 3'd1,
+    FWD_LPM_ROUTE    = 3'd2,
+    FWD_L2_DEFAULT   = 3'd3,
+    FWD_L1_DEFAULT   = 3'd4,
+    FWD_VRF_DEFAULT  = 3'd5,
+    FWD_ACL_REDIRECT = 3'd6
+  } kc_fwd_src_e;
+
   // action record at the result port
   typedef struct packed {
+    kc_decision_e             decision;
+    logic                     copy_cpu;
+    logic [4:0]               class_value;
+    kc_fwd_src_e              fwd_source;
+    logic [EM_RESULT_W-1:0]   fwd_result;
     logic [EPOCH_W-1:0]       epoch;
     logic [PROFILE_IDX_W-1:0] profile;
     logic                     init_miss;
