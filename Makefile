@@ -60,6 +60,9 @@ $(BUILD)/model/model_selftest: dv/model/kc_model.cpp dv/model/kc_model.h dv/mode
 
 UNIT_BINS := $(BUILD)/unit_tmem/Vtb_tmem $(BUILD)/unit_upd_em/Vtb_upd_em $(BUILD)/unit_upd_em_row1/Vtb_upd_em
 
+# unit testbenches of the alpm and acl engines add their rules and binaries
+include $(wildcard dv/unit/*/unit.mk)
+
 test: $(BUILD)/tb/V$(TOP) $(UNIT_BINS) $(BUILD)/model/model_selftest
 	bash dv/run_tests.sh $(BUILD) $(JOBS)
 

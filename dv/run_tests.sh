@@ -24,6 +24,8 @@ export -f run_one
   echo "unit_tmem|$build/unit_tmem/Vtb_tmem +verilator+rand+reset+2 +verilator+seed+1"
   echo "unit_upd_em|$build/unit_upd_em/Vtb_upd_em +verilator+rand+reset+2 +verilator+seed+1"
   echo "unit_upd_em_row1|$build/unit_upd_em_row1/Vtb_upd_em +verilator+rand+reset+2 +verilator+seed+1"
+  grep -v '^\s*#' "$cases/unit.list" | awk 'NF>=2 {
+    name = $1; $1 = ""; printf "%s|%s/%s\n", name, B, substr($0, 2) }' B="$build"
   for fill in 0 1 2; do
     echo "em_fill_$fill|$build/unit_upd_em/Vtb_upd_em +verilator+rand+reset+2 +verilator+seed+1 +fill=$fill"
   done

@@ -32,7 +32,25 @@ module kc_tmem
     output logic                tmem_host_ecc_uncorr_any,
     output logic                tmem_host_mnt_stall,
 
-    output logic tmem_all_init_done
+    input logic                lpm_tmem_inj_taken,
+    input logic          [5:0] lpm_tmem_ecc_fix_count,
+    input logic          [5:0] lpm_tmem_ecc_err_count,
+    input logic                lpm_tmem_ecc_fix_any,
+    input logic                lpm_tmem_ecc_err_any,
+    input kc_ecc_event_t       lpm_tmem_ecc_event,
+    input logic                lpm_tmem_mnt_stall,
+    input logic                acl_tmem_inj_taken,
+    input logic          [5:0] acl_tmem_ecc_fix_count,
+    input logic          [5:0] acl_tmem_ecc_err_count,
+    input logic                acl_tmem_ecc_fix_any,
+    input logic                acl_tmem_ecc_err_any,
+    input kc_ecc_event_t       acl_tmem_ecc_event,
+    input logic                acl_tmem_mnt_stall,
+
+    output logic                               tmem_all_init_busy,
+    output logic [$clog2(INIT_SWEEP_ROWS)-1:0] tmem_all_init_row,
+    output logic                               tmem_all_inj_hold,
+    output logic                               tmem_all_init_done
 );
 
   localparam int InitRowW = $clog2(INIT_SWEEP_ROWS);
@@ -41,8 +59,9 @@ module kc_tmem
   localparam int EccCountW = $bits(tmem_host_ecc_corrected_count);
   localparam logic [EccCountW-1:0] EccCountMax = '1;
 
-  // one event source per bank port, later tables append theirs
-  localparam int EccSrcN = 2 * EM_BANKS;
+  // one event source per em bank port, then the alpm and acl wrappers
+  localparam int EmSrcN = 2 * EM_BANKS;
+  localparam int EccSrcN = EmSrcN + 2;
   localparam int EccSumW = EccCountW + $clog2(EccSrcN);
 
   logic                             init_busy_q;
@@ -79,6 +98,9 @@ module kc_tmem
   end
 
   assign tmem_all_init_done = !init_busy_q;
+  assign tmem_all_init_busy = init_busy_q;
+  assign tmem_all_init_row = init_row_q;
+  assign tmem_all_inj_hold = inj_hold_q;
 
   // error injection
   // the hold flag keeps a second bank from taking the same arm before the register clears it
@@ -98,7 +120,7 @@ module kc_tmem
     end
   end
 
-  assign inj_any_taken = |em_inj_taken;
+  assign inj_any_taken = (|em_inj_taken) || lpm_tmem_inj_taken || acl_tmem_inj_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,14 +225,22 @@ module kc_tmem
     assign ecc_src_event[2*b+1] = mnt_event;
   end
 
+  // wrapper sources carry lookup counts, their any flags cover maintenance reads too
+  assign ecc_src_fix_count[EmSrcN] = lpm_tmem_ecc_fix_count;
+  assign ecc_src_err_count[EmSrcN] = lpm_tmem_ecc_err_count;
+  assign ecc_src_event[EmSrcN] = lpm_tmem_ecc_event;
+  assign ecc_src_fix_count[EmSrcN+1] = acl_tmem_ecc_fix_count;
+  assign ecc_src_err_count[EmSrcN+1] = acl_tmem_ecc_err_count;
+  assign ecc_src_event[EmSrcN+1] = acl_tmem_ecc_event;
+
   // counters see lookup reads only, the irq sees every read
   always_comb begin
     ecc_fix_sum = '0;
     ecc_err_sum = '0;
-    ecc_fix_any = 1'b0;
-    ecc_err_any = 1'b0;
+    ecc_fix_any = lpm_tmem_ecc_fix_any || acl_tmem_ecc_fix_any;
+    ecc_err_any = lpm_tmem_ecc_err_any || acl_tmem_ecc_err_any;
     for (int src = 0; src < EccSrcN; src++) begin
-      if (src % 2 == 0) begin
+      if ((src % 2 == 0) || (src >= EmSrcN)) begin
         ecc_fix_sum = ecc_fix_sum + EccSumW'(ecc_src_fix_count[src]);
         ecc_err_sum = ecc_err_sum + EccSumW'(ecc_src_err_count[src]);
       end
@@ -250,7 +280,7 @@ module kc_tmem
       tmem_host_ecc_uncorrectable_count <= (ecc_err_sum > EccSumW'(EccCountMax))
           ? EccCountMax : EccCountW'(ecc_err_sum);
       tmem_host_ecc_event <= ecc_pick;
-      tmem_host_mnt_stall <= |em_mnt_stall;
+      tmem_host_mnt_stall <= (|em_mnt_stall) || lpm_tmem_mnt_stall || acl_tmem_mnt_stall;
     end
   end
 

@@ -90,6 +90,9 @@ module kc_alpm
   logic [EM_SLOTS-1:0][EM_SLOT_CW_W-1:0] tmem_upd_em_mnt_rraw[EM_BANKS];
   logic tmem_upd_em_mnt_wdone[EM_BANKS];
   logic tmem_all_init_done;
+  logic tmem_all_init_busy;
+  logic [$clog2(INIT_SWEEP_ROWS)-1:0] tmem_all_init_row;
+  logic tmem_all_inj_hold;
 
   // stash and hit bits
   logic upd_stash_we;
@@ -271,6 +274,23 @@ module kc_alpm
       .tmem_host_ecc_corr_any           (tmem_host_ecc_corr_any),
       .tmem_host_ecc_uncorr_any         (tmem_host_ecc_uncorr_any),
       .tmem_host_mnt_stall              (tmem_host_mnt_stall),
+      .lpm_tmem_inj_taken               (1'b0),
+      .lpm_tmem_ecc_fix_count           ('0),
+      .lpm_tmem_ecc_err_count           ('0),
+      .lpm_tmem_ecc_fix_any             (1'b0),
+      .lpm_tmem_ecc_err_any             (1'b0),
+      .lpm_tmem_ecc_event               ('0),
+      .lpm_tmem_mnt_stall               (1'b0),
+      .acl_tmem_inj_taken               (1'b0),
+      .acl_tmem_ecc_fix_count           ('0),
+      .acl_tmem_ecc_err_count           ('0),
+      .acl_tmem_ecc_fix_any             (1'b0),
+      .acl_tmem_ecc_err_any             (1'b0),
+      .acl_tmem_ecc_event               ('0),
+      .acl_tmem_mnt_stall               (1'b0),
+      .tmem_all_init_busy               (tmem_all_init_busy),
+      .tmem_all_init_row                (tmem_all_init_row),
+      .tmem_all_inj_hold                (tmem_all_inj_hold),
       .tmem_all_init_done               (tmem_all_init_done)
   );
 
