@@ -62,17 +62,23 @@ bind kc_hitmem kc_hitmem_chk u_hitmem_chk (
 );
 
 bind kc_resolve kc_resolve_chk u_resolve_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .keybld_res_meta_s4      (keybld_res_meta_s4),
-    .keybld_res_init_s4      (keybld_res_init_s4),
-    .keybld_res_enables_s4   (keybld_res_enables_s4),
-    .keybld_res_range_hits_s4(keybld_res_range_hits_s4),
-    .em_res_s13              (em_res_s13),
-    .res_valid               (res_valid),
-    .res_tag                 (res_tag),
-    .res_record              (res_record),
-    .res_host_lookup         (res_host_lookup),
-    .res_host_em_hit         (res_host_em_hit),
-    .res_host_stash_hit      (res_host_stash_hit)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .keybld_res_meta_s4       (keybld_res_meta_s4),
+    .keybld_res_init_s4       (keybld_res_init_s4),
+    .keybld_res_enables_s4    (keybld_res_enables_s4),
+    .keybld_res_range_hits_s4 (keybld_res_range_hits_s4),
+    .keybld_res_em_first_s4   (keybld_res_em_first_s4),
+    .keybld_res_em_fallback_s4(keybld_res_em_fallback_s4),
+    .em_res_s13               (em_res_s13),
+    .lpm_res_s19              (lpm_res_s19),
+    .acl_res_s19              (acl_res_s19),
+    .res_valid                (res_valid),
+    .res_tag                  (res_tag),
+    .res_record               (res_record),
+    .res_host_lookup          (res_host_lookup),
+    .res_host_em_hit          (res_host_em_hit),
+    .res_host_stash_hit       (res_host_stash_hit),
+    .res_host_lpm_hit         (res_host_lpm_hit),
+    .res_host_acl_hit         (res_host_acl_hit)
 );

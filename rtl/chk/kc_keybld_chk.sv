@@ -25,7 +25,9 @@ module kc_keybld_chk
     input kc_lpm_key_t                keybld_lpm_key_s4,
     input kc_acl_key_t                keybld_acl_key_s4,
     input logic         [RANGE_N-1:0] keybld_res_range_hits_s4,
-    input logic         [        2:0] keybld_res_enables_s4
+    input logic         [        2:0] keybld_res_enables_s4,
+    input logic                       keybld_res_em_first_s4,
+    input logic                       keybld_res_em_fallback_s4
 );
 
   localparam int PipeDepth = 5;
@@ -157,6 +159,20 @@ module kc_keybld_chk
   assert property (@(posedge clk) disable iff (!chk_live)
     keybld_acl_key_s4.valid && !keybld_acl_key_s4.wide |->
       keybld_acl_key_s4.key[ACL_KEY_WIDE_W-1:ACL_KEY_NARROW_W] == '0);
+
+  a_merge_flags_profile :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    keybld_all_meta_s4.valid |->
+      keybld_res_em_first_s4 == $past(
+      keybld_profile_s2.res_em_first, 2
+  ) && keybld_res_em_fallback_s4 == $past(
+      keybld_profile_s2.res_em_fallback, 2
+  ));
+
+  a_merge_flags_known :
+  assert property (@(posedge clk) disable iff (!chk_live) keybld_all_meta_s4.valid |-> !$isunknown(
+      {keybld_res_em_first_s4, keybld_res_em_fallback_s4}
+  ));
 
   a_acl_range_bits :
   assert property (@(posedge clk) disable iff (!chk_live)

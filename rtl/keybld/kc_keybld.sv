@@ -24,7 +24,9 @@ module kc_keybld
     output kc_lpm_key_t                keybld_lpm_key_s4,
     output kc_acl_key_t                keybld_acl_key_s4,
     output logic         [RANGE_N-1:0] keybld_res_range_hits_s4,
-    output logic         [        2:0] keybld_res_enables_s4
+    output logic         [        2:0] keybld_res_enables_s4,
+    output logic                       keybld_res_em_first_s4,
+    output logic                       keybld_res_em_fallback_s4
 );
 
   localparam int LpmVrfBytes = 2;
@@ -75,6 +77,8 @@ module kc_keybld
   logic                                  keybld_acl_enable_s3;
   logic                                  keybld_acl_wide_s3;
   logic         [        VRF_W-1:0]      keybld_lpm_vrf_s3;
+  logic                                  keybld_em_first_s3;
+  logic                                  keybld_em_fallback_s3;
 
   logic         [     EM_SEL_N-1:0][7:0] keybld_em_masked_c4;
   logic         [    LPM_SEL_N-1:0][7:0] keybld_lpm_masked_c4;
@@ -257,19 +261,21 @@ module kc_keybld
 
   always_ff @(posedge clk) begin
     if (keybld_meta_s2.valid) begin
-      keybld_em_byte_s3    <= keybld_em_byte_c3;
-      keybld_lpm_byte_s3   <= keybld_lpm_byte_c3;
-      keybld_acl_byte_s3   <= keybld_acl_byte_c3;
-      keybld_em_mask_s3    <= keybld_em_mask_c3;
-      keybld_lpm_mask_s3   <= keybld_lpm_mask_c3;
-      keybld_acl_mask_s3   <= keybld_acl_mask_c3;
-      keybld_em_enable_s3  <= keybld_profile_s2.em_enable;
-      keybld_em_wide_s3    <= keybld_profile_s2.em_wide;
-      keybld_lpm_enable_s3 <= keybld_profile_s2.lpm_enable;
-      keybld_lpm_ipv6_s3   <= keybld_profile_s2.lpm_ipv6;
-      keybld_acl_enable_s3 <= keybld_profile_s2.acl_enable;
-      keybld_acl_wide_s3   <= keybld_profile_s2.acl_wide;
-      keybld_lpm_vrf_s3    <= keybld_profile_s2.lpm_vrf;
+      keybld_em_byte_s3     <= keybld_em_byte_c3;
+      keybld_lpm_byte_s3    <= keybld_lpm_byte_c3;
+      keybld_acl_byte_s3    <= keybld_acl_byte_c3;
+      keybld_em_mask_s3     <= keybld_em_mask_c3;
+      keybld_lpm_mask_s3    <= keybld_lpm_mask_c3;
+      keybld_acl_mask_s3    <= keybld_acl_mask_c3;
+      keybld_em_enable_s3   <= keybld_profile_s2.em_enable;
+      keybld_em_wide_s3     <= keybld_profile_s2.em_wide;
+      keybld_lpm_enable_s3  <= keybld_profile_s2.lpm_enable;
+      keybld_lpm_ipv6_s3    <= keybld_profile_s2.lpm_ipv6;
+      keybld_acl_enable_s3  <= keybld_profile_s2.acl_enable;
+      keybld_acl_wide_s3    <= keybld_profile_s2.acl_wide;
+      keybld_lpm_vrf_s3     <= keybld_profile_s2.lpm_vrf;
+      keybld_em_first_s3    <= keybld_profile_s2.res_em_first;
+      keybld_em_fallback_s3 <= keybld_profile_s2.res_em_fallback;
     end
   end
 
@@ -341,13 +347,15 @@ module kc_keybld
 
   always_ff @(posedge clk) begin
     if (keybld_meta_s3.valid) begin
-      keybld_em_wide_s4  <= keybld_em_wide_s3;
-      keybld_lpm_ipv6_s4 <= keybld_lpm_ipv6_s3;
-      keybld_acl_wide_s4 <= keybld_acl_wide_s3;
-      keybld_em_bits_s4  <= keybld_em_bits_c4;
-      keybld_lpm_vrf_s4  <= keybld_lpm_vrf_c4;
-      keybld_lpm_addr_s4 <= keybld_lpm_addr_c4;
-      keybld_acl_bits_s4 <= keybld_acl_bits_c4;
+      keybld_em_wide_s4         <= keybld_em_wide_s3;
+      keybld_lpm_ipv6_s4        <= keybld_lpm_ipv6_s3;
+      keybld_acl_wide_s4        <= keybld_acl_wide_s3;
+      keybld_em_bits_s4         <= keybld_em_bits_c4;
+      keybld_lpm_vrf_s4         <= keybld_lpm_vrf_c4;
+      keybld_lpm_addr_s4        <= keybld_lpm_addr_c4;
+      keybld_acl_bits_s4        <= keybld_acl_bits_c4;
+      keybld_res_em_first_s4    <= keybld_em_first_s3;
+      keybld_res_em_fallback_s4 <= keybld_em_fallback_s3;
     end
   end
 

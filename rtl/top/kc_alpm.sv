@@ -59,6 +59,12 @@ module kc_alpm
   kc_acl_key_t keybld_acl_key_s4;
   logic [RANGE_N-1:0] keybld_res_range_hits_s4;
   logic [2:0] keybld_res_enables_s4;
+  logic keybld_res_em_first_s4;
+  logic keybld_res_em_fallback_s4;
+
+  // lpm and acl results
+  kc_lpm_res_t lpm_res_s19;
+  kc_acl_res_t acl_res_s19;
 
   // exact match
   logic em_tmem_lkp_valid[EM_BANKS];
@@ -158,6 +164,8 @@ module kc_alpm
   logic res_host_lookup;
   logic res_host_em_hit;
   logic res_host_stash_hit;
+  logic res_host_lpm_hit;
+  logic res_host_acl_hit;
   kc_evt_t all_host_evt;
 
   // reset and lookup admission
@@ -176,26 +184,28 @@ module kc_alpm
   end
 
   kc_keybld u_keybld (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .pv_enable               (pv_ready),
-      .pv_valid                (pv_valid),
-      .pv_data                 (pv_data),
-      .pv_profile              (pv_profile),
-      .pv_tag                  (pv_tag),
-      .upd_keybld_epoch        (upd_all_epoch),
-      .tmem_keybld_init_done   (tmem_all_init_done),
-      .host_keybld_prof_we     (host_keybld_prof_we),
-      .host_keybld_prof_addr   (host_keybld_prof_addr),
-      .host_keybld_prof_wdata  (host_keybld_prof_wdata),
-      .host_keybld_range_cfg   (host_keybld_range_cfg),
-      .keybld_all_meta_s4      (keybld_all_meta_s4),
-      .keybld_all_init_s4      (keybld_all_init_s4),
-      .keybld_em_key_s4        (keybld_em_key_s4),
-      .keybld_lpm_key_s4       (keybld_lpm_key_s4),
-      .keybld_acl_key_s4       (keybld_acl_key_s4),
-      .keybld_res_range_hits_s4(keybld_res_range_hits_s4),
-      .keybld_res_enables_s4   (keybld_res_enables_s4)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .pv_enable                (pv_ready),
+      .pv_valid                 (pv_valid),
+      .pv_data                  (pv_data),
+      .pv_profile               (pv_profile),
+      .pv_tag                   (pv_tag),
+      .upd_keybld_epoch         (upd_all_epoch),
+      .tmem_keybld_init_done    (tmem_all_init_done),
+      .host_keybld_prof_we      (host_keybld_prof_we),
+      .host_keybld_prof_addr    (host_keybld_prof_addr),
+      .host_keybld_prof_wdata   (host_keybld_prof_wdata),
+      .host_keybld_range_cfg    (host_keybld_range_cfg),
+      .keybld_all_meta_s4       (keybld_all_meta_s4),
+      .keybld_all_init_s4       (keybld_all_init_s4),
+      .keybld_em_key_s4         (keybld_em_key_s4),
+      .keybld_lpm_key_s4        (keybld_lpm_key_s4),
+      .keybld_acl_key_s4        (keybld_acl_key_s4),
+      .keybld_res_range_hits_s4 (keybld_res_range_hits_s4),
+      .keybld_res_enables_s4    (keybld_res_enables_s4),
+      .keybld_res_em_first_s4   (keybld_res_em_first_s4),
+      .keybld_res_em_fallback_s4(keybld_res_em_fallback_s4)
   );
 
   kc_em_lkp u_em_lkp (
@@ -311,20 +321,30 @@ module kc_alpm
       .hitmem_scan_rdata   (hitmem_scan_rdata)
   );
 
+  // the lpm and acl engines are not wired yet
+  assign lpm_res_s19 = '0;
+  assign acl_res_s19 = '0;
+
   kc_resolve u_resolve (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .keybld_res_meta_s4      (keybld_all_meta_s4),
-      .keybld_res_init_s4      (keybld_all_init_s4),
-      .keybld_res_range_hits_s4(keybld_res_range_hits_s4),
-      .keybld_res_enables_s4   (keybld_res_enables_s4),
-      .em_res_s13              (em_res_s13),
-      .res_valid               (res_valid),
-      .res_tag                 (res_tag),
-      .res_record              (res_record),
-      .res_host_lookup         (res_host_lookup),
-      .res_host_em_hit         (res_host_em_hit),
-      .res_host_stash_hit      (res_host_stash_hit)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .keybld_res_meta_s4       (keybld_all_meta_s4),
+      .keybld_res_init_s4       (keybld_all_init_s4),
+      .keybld_res_range_hits_s4 (keybld_res_range_hits_s4),
+      .keybld_res_enables_s4    (keybld_res_enables_s4),
+      .keybld_res_em_first_s4   (keybld_res_em_first_s4),
+      .keybld_res_em_fallback_s4(keybld_res_em_fallback_s4),
+      .em_res_s13               (em_res_s13),
+      .lpm_res_s19              (lpm_res_s19),
+      .acl_res_s19              (acl_res_s19),
+      .res_valid                (res_valid),
+      .res_tag                  (res_tag),
+      .res_record               (res_record),
+      .res_host_lookup          (res_host_lookup),
+      .res_host_em_hit          (res_host_em_hit),
+      .res_host_stash_hit       (res_host_stash_hit),
+      .res_host_lpm_hit         (res_host_lpm_hit),
+      .res_host_acl_hit         (res_host_acl_hit)
   );
 
   kc_upd_ctrl u_upd_ctrl (
@@ -412,6 +432,8 @@ module kc_alpm
     all_host_evt.lookup            = res_host_lookup;
     all_host_evt.em_hit            = res_host_em_hit;
     all_host_evt.stash_hit         = res_host_stash_hit;
+    all_host_evt.lpm_hit           = res_host_lpm_hit;
+    all_host_evt.acl_hit           = res_host_acl_hit;
     all_host_evt.ecc_corrected     = tmem_host_ecc_corrected_count;
     all_host_evt.ecc_uncorrectable = tmem_host_ecc_uncorrectable_count;
     all_host_evt.command           = upd_host_command;
