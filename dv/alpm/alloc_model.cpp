@@ -105,14 +105,6 @@ constexpr int kClusterShare = 60;  // percent of routes inside the hot blocks
 constexpr int kManyVrfs = 1024;
 constexpr int kSkewedVrfs = 4000;
 
-struct KeyHash {
-  size_t operator()(const Prefix& p) const {
-    uint64_t h = p.addr * 0x9e3779b97f4a7c15ull;
-    h ^= (static_cast<uint64_t>(p.vrf) << 8 | p.len) * 0xc2b2ae3d27d4eb4full;
-    return static_cast<size_t>(h ^ (h >> 29));
-  }
-};
-
 class RouteGen {
  public:
   RouteGen(bool v6, Lengths lengths, Vrfs vrfs, uint64_t seed, uint16_t vrf)
@@ -169,7 +161,7 @@ class RouteGen {
   std::vector<uint16_t> vrfIds_;
   Table vrfTable_;
   std::vector<uint64_t> hot_;
-  std::unordered_set<Prefix, KeyHash> seen_;
+  std::unordered_set<Prefix, PrefixHash> seen_;
 };
 
 enum class Run { fill, churnEmptied, churnMixed };
@@ -208,33 +200,38 @@ const SetSpec kSets[] = {
 
 struct PolicyRow {
   const char* name;
-  bool deepTie;
-  bool pairAnyNode;
-  bool merge;
-  bool shift;
+  bool bucketMerge;
+  bool entryMerge;
 };
 
-// each row adds one rule to the row above, except half-deep, which only changes the tie-break
+// each row adds one rule to the row above
 const PolicyRow kPolicies[] = {
-    {"half", false, false, false, false},  {"half-deep", true, false, false, false},
-    {"any-node", false, true, false, false}, {"merge", false, true, true, false},
-    {"shift", false, true, true, true},
+    {"grow", false, false},
+    {"entry-merge", false, true},
+    {"merge", true, true},
 };
-const char* const kFinalPolicy = "shift";
-constexpr int kBucketMergeLimit = 16;
-constexpr int kPairMergeLimit = 24;
+const char* const kFinalPolicy = "merge";
+constexpr int kEntryMergeLimit = 48;
 
-Policy makePolicy(const std::string& name) {
+struct Options {
+  int batch = 1;
+  int checkEvery = 20000;
+  int reserve = 8;
+  int mergeLimit = kEntryMergeLimit;
+  bool sameIndex = false;
+  bool detail = false;
+};
+
+Policy makePolicy(const std::string& name, const Options& options) {
   for (const PolicyRow& row : kPolicies) {
     if (name != row.name) continue;
     Policy p;
     p.name = row.name;
-    p.deepTie = row.deepTie;
-    p.pairAnyNode = row.pairAnyNode;
-    p.merge = row.merge;
-    p.bucketMergeLimit = kBucketMergeLimit;
-    p.pairMergeLimit = kPairMergeLimit;
-    p.shift = row.shift;
+    p.bucketMerge = row.bucketMerge;
+    p.entryMerge = row.entryMerge;
+    p.entryMergeLimit = options.mergeLimit;
+    p.reserve = options.reserve;
+    p.sameIndex = options.sameIndex;
     return p;
   }
   std::fprintf(stderr, "unknown policy %s\n", name.c_str());
@@ -255,7 +252,7 @@ struct Driver {
   int checkEvery;
   Alpm alpm;
   std::vector<Prefix> live;
-  std::unordered_map<Prefix, size_t, KeyHash> where;
+  std::unordered_map<Prefix, size_t, PrefixHash> where;
   long sinceCommit = 0;
   long operations = 0;
 
@@ -273,7 +270,8 @@ struct Driver {
       alpm.commit();
       sinceCommit = 0;
     }
-    if (checkEvery > 0 && ++operations % checkEvery == 0) verify();
+    ++operations;
+    if (checkEvery > 0 && operations % checkEvery == 0) verify();
     return status;
   }
 
@@ -283,12 +281,14 @@ struct Driver {
       std::exit(1);
     }
     alpm.commit();
+    ++operations;
     where.erase(live[index]);
     if (index + 1 != live.size()) {
       live[index] = live.back();
       where[live[index]] = index;
     }
     live.pop_back();
+    if (checkEvery > 0 && operations % checkEvery == 0) verify();
   }
 
   void remove(const Prefix& route) { remove(where.at(route)); }
@@ -334,7 +334,7 @@ Outcome runSet(const SetSpec& set, const Policy& policy, int batch, int checkEve
     if (out.status == Status::ok) {
       driver.alpm.commit();
       int entriesFull = driver.alpm.l1Used();
-      std::unordered_set<Prefix, KeyHash> keep;
+      std::unordered_set<Prefix, PrefixHash> keep;
       for (int e = 0; e < kL1Entries; ++e) {
         Prefix route;
         if (driver.alpm.entryUsed(e) && driver.alpm.firstRoute(e, route)) keep.insert(route);
@@ -377,24 +377,34 @@ Outcome runSet(const SetSpec& set, const Policy& policy, int batch, int checkEve
   out.routes = static_cast<long>(driver.live.size());
   out.stats = driver.alpm.stats();
   if (detail) {
-    std::vector<int> perPair;
+    std::vector<int> perRows;
+    std::vector<int> perEntry;
     std::vector<int> perBucket;
     int spanning = 0;
-    driver.alpm.histograms(perPair, perBucket, spanning);
-    std::string text = "pivots per pair:";
-    for (int i = 0; i <= kPairPivots; ++i) text += " " + std::to_string(perPair[i]);
+    driver.alpm.histograms(perRows, perEntry, perBucket, spanning);
+    std::string text = "entries by rows:";
+    for (int i = 0; i <= kL2Banks; ++i) text += " " + std::to_string(perRows[i]);
+    text += "\npivots per entry:";
+    for (int i = 0; i <= kEntryPivots; ++i) text += " " + std::to_string(perEntry[i]);
     text += "\nroutes per bucket:";
     for (int i = 0; i <= kBucketSlots; ++i) text += " " + std::to_string(perBucket[i]);
-    std::printf("%s\nvrf-spanning entries %d, splits %ld l1 %ld bucket, %ld shifts, merges %ld bucket %ld pair\n",
-                text.c_str(), spanning, out.stats.l1Splits, out.stats.bucketSplits, out.stats.shifts,
-                out.stats.bucketMerges, out.stats.pairMerges);
+    text += "\nfree rows per bank:";
+    for (int i = 0; i < kL2Banks; ++i) text += " " + std::to_string(driver.alpm.bankFree(i));
+    const Stats& st = out.stats;
+    std::printf("%s\nvrf-spanning entries %d, splits %ld entry %ld bucket, %ld grows, merges %ld bucket %ld entry, "
+                "%.2f new rows per insert or delete\n"
+                "most taken by one insert: %d rows, %d in one bank, %d buckets; by one delete: %d rows, %d in one "
+                "bank, %d buckets\n",
+                text.c_str(), spanning, st.entrySplits, st.bucketSplits, st.grows, st.bucketMerges,
+                st.entryMerges, double(st.rowWrites) / std::max(1L, driver.operations), st.peakRows[0],
+                st.peakRowsBank[0], st.peakBuckets[0], st.peakRows[1], st.peakRowsBank[1], st.peakBuckets[1]);
   }
   return out;
 }
 
 void printHeader() {
-  std::printf("%-12s %-32s %9s %8s %6s %-13s %5s %7s %7s %7s\n", "policy", "route set", "routes", "nominal",
-              "target", "first failure", "L1", "buckets", "per bkt", "per pair");
+  std::printf("%-12s %-32s %9s %8s %6s %-13s %5s %5s %7s %7s %7s\n", "policy", "route set", "routes", "nominal",
+              "target", "first failure", "L1", "rows", "buckets", "per bkt", "per ent");
 }
 
 bool printRow(const SetSpec& set, const Policy& policy, const Outcome& out) {
@@ -402,11 +412,11 @@ bool printRow(const SetSpec& set, const Policy& policy, const Outcome& out) {
   int target = set.v6 ? kV6Target : kV4Target;
   bool met = out.routes >= target;
   double perBucket = out.stats.bucketsUsed ? double(out.stats.routes) / out.stats.bucketsUsed : 0.0;
-  double perPair = out.stats.l1Used ? double(out.stats.pivots) / out.stats.l1Used : 0.0;
-  std::printf("%-12s %-32s %9ld %7.1f%% %6s %-13s %5d %7d %7.2f %7.2f\n", policy.name.c_str(), set.name,
+  double perEntry = out.stats.l1Used ? double(out.stats.pivots) / out.stats.l1Used : 0.0;
+  std::printf("%-12s %-32s %9ld %7.1f%% %6s %-13s %5d %5d %7d %7.2f %7.2f\n", policy.name.c_str(), set.name,
               out.routes, 100.0 * out.routes / nominal, met ? "met" : "MISSED",
-              out.status == Status::ok ? "none" : statusName(out.status), out.stats.l1Used,
-              out.stats.bucketsUsed, perBucket, perPair);
+              out.status == Status::ok ? "none" : statusName(out.status), out.stats.l1Used, out.stats.rowsUsed,
+              out.stats.bucketsUsed, perBucket, perEntry);
   if (!out.note.empty()) std::printf("%-12s %-32s   %s\n", "", "", out.note.c_str());
   return met;
 }
@@ -415,48 +425,53 @@ bool printRow(const SetSpec& set, const Policy& policy, const Outcome& out) {
 
 int main(int argc, char** argv) {
   std::vector<std::string> policies{kFinalPolicy};
-  int batch = 1;
-  int checkEvery = 20000;
-  bool detail = false;
+  Options options;
   std::string only;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
+    bool more = i + 1 < argc;
     if (arg == "--attempts") {
       policies.clear();
       for (const PolicyRow& row : kPolicies) policies.push_back(row.name);
-    } else if (arg == "--policy" && i + 1 < argc) {
+    } else if (arg == "--policy" && more) {
       policies = {argv[++i]};
-    } else if (arg == "--batch" && i + 1 < argc) {
-      batch = std::atoi(argv[++i]);
-    } else if (arg == "--check-every" && i + 1 < argc) {
-      checkEvery = std::atoi(argv[++i]);
+    } else if (arg == "--batch" && more) {
+      options.batch = std::max(1, std::atoi(argv[++i]));
+    } else if (arg == "--check-every" && more) {
+      options.checkEvery = std::atoi(argv[++i]);
+    } else if (arg == "--reserve" && more) {
+      options.reserve = std::atoi(argv[++i]);
+    } else if (arg == "--merge-limit" && more) {
+      options.mergeLimit = std::atoi(argv[++i]);
+    } else if (arg == "--same-index") {
+      options.sameIndex = true;
     } else if (arg == "--detail") {
-      detail = true;
-    } else if (arg == "--set" && i + 1 < argc) {
+      options.detail = true;
+    } else if (arg == "--set" && more) {
       only = argv[++i];
     } else {
       std::fprintf(stderr,
-                   "usage: %s [--attempts | --policy NAME] [--batch N] [--check-every N] [--set TEXT] [--detail]\n",
+                   "usage: %s [--attempts | --policy NAME] [--batch N] [--check-every N] [--reserve N]\n"
+                   "       [--merge-limit N] [--same-index] [--set TEXT] [--detail]\n",
                    argv[0]);
       return 2;
     }
   }
-  if (batch < 1) batch = 1;
 
   auto start = std::chrono::steady_clock::now();
   bool allMet = true;
   printHeader();
   for (const std::string& name : policies) {
-    Policy policy = makePolicy(name);
+    Policy policy = makePolicy(name, options);
     for (const SetSpec& set : kSets) {
       if (!only.empty() && std::string(set.name).find(only) == std::string::npos) continue;
-      if (batch > 1 && set.run != Run::fill) continue;
-      Outcome out = runSet(set, policy, batch, checkEvery, detail);
+      if (options.batch > 1 && set.run != Run::fill) continue;
+      Outcome out = runSet(set, policy, options.batch, options.checkEvery, options.detail);
       allMet = printRow(set, policy, out) && allMet;
       std::fflush(stdout);
     }
   }
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-  std::printf("batch %d, %.1f s, %s\n", batch, seconds, allMet ? "every target met" : "target missed");
+  std::printf("batch %d, %.1f s, %s\n", options.batch, seconds, allMet ? "every target met" : "target missed");
   return allMet ? 0 : 1;
 }

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <string>
+#include <unordered_set>
 #include <vector>
 
 namespace kc_alpm {
@@ -15,8 +16,10 @@ constexpr int kVrfBits = 12;
 constexpr int kV4KeyBits = kVrfBits + 32;
 constexpr int kV6KeyBits = kVrfBits + 64;
 constexpr int kL1Entries = 512;
-constexpr int kPairRows = 640;
-constexpr int kPairPivots = 32;
+constexpr int kL2Banks = 4;
+constexpr int kL2BankRows = 320;
+constexpr int kRowPivots = 16;
+constexpr int kEntryPivots = kL2Banks * kRowPivots;
 constexpr int kBucketSlots = 16;
 constexpr int kL3Rows = 6144;
 constexpr int kV4Buckets = 2 * kL3Rows;
@@ -70,21 +73,14 @@ inline Prefix truncate(const Prefix& p, int len) {
 
 inline Prefix vrfRoot(const Prefix& p) { return truncate(p, kVrfBits); }
 
-// tie-break order between candidate nodes: shorter first, then lower vrf, then lower address
-inline bool before(const Prefix& a, const Prefix& b) {
-  if (a.len != b.len) return a.len < b.len;
-  if (a.vrf != b.vrf) return a.vrf < b.vrf;
-  return a.addr < b.addr;
-}
-
 struct Policy {
   std::string name;
-  bool deepTie = false;      // equal scores go to the deeper node
-  bool pairAnyNode = false;  // a pair split may create a root at a node that holds no pivot
-  bool merge = false;        // bucket and pair merges on delete
-  int bucketMergeLimit = 0;  // routes in a bucket and its anchor's bucket after a merge
-  int pairMergeLimit = 0;    // pivots in a pair and its parent's pair after a merge
-  bool shift = false;        // move a pivot into a neighbouring bucket before splitting a full bucket
+  bool bucketMerge = false;  // merge a bucket into its anchor's bucket on delete
+  bool entryMerge = false;   // merge an entry into its parent on delete
+  int bucketMergeLimit = kBucketSlots;
+  int entryMergeLimit = 0;   // pivots of an entry and its parent after a merge
+  int reserve = 8;           // free rows of every bank that inserts and merges leave
+  bool sameIndex = false;    // one row index for all banks of an entry instead of one pointer per bank
 };
 
 enum class Status { ok, exists, l3Full, l1Full, l2Full, noSplit };
@@ -95,15 +91,19 @@ inline const char* statusName(Status status) {
     case Status::exists: return "exists";
     case Status::l3Full: return "L3 full";
     case Status::l1Full: return "L1 full";
-    case Status::l2Full: return "L2 rows full";
+    case Status::l2Full: return "L2 full";
     case Status::noSplit: return "no split node";
   }
   return "?";
 }
 
+// a default is the route whose next hop the pivot or entry carries
 struct Pivot {
+  bool valid = false;
   Prefix key;
   int bucket = -1;
+  bool hasDef = false;
+  Prefix def;
 };
 
 struct Bucket {
@@ -113,46 +113,70 @@ struct Bucket {
   std::array<Prefix, kBucketSlots> routes{};
 };
 
-struct Pair {
+struct Row {
   bool used = false;
   bool fresh = false;
   int count = 0;
-  std::array<Pivot, kPairPivots> pivots{};
+  std::array<Pivot, kRowPivots> slots{};
+};
+
+// where a pivot sits: bank of the entry's row and slot in that row
+struct Loc {
+  int bank = -1;
+  int slot = -1;
+  bool ok() const { return bank >= 0; }
 };
 
 struct L1Entry {
   bool used = false;
   bool held = false;  // freed in the open transaction, reusable after commit
   Prefix key;
-  int pair = -1;
+  std::array<int, kL2Banks> row{{-1, -1, -1, -1}};
   int parent = -1;
+  bool hasDef = false;
+  Prefix def;
+};
+
+struct PrefixHash {
+  size_t operator()(const Prefix& p) const {
+    uint64_t h = p.addr * 0x9e3779b97f4a7c15ull;
+    h ^= (static_cast<uint64_t>(p.vrf) << 8 | p.len) * 0xc2b2ae3d27d4eb4full;
+    return static_cast<size_t>(h ^ (h >> 29));
+  }
 };
 
 // a row taken in the open transaction is rewritten in place, any other row is copied and
 // the old copy is freed at commit
-template <class Row>
+template <class Item>
 class Pool {
  public:
-  explicit Pool(int size) : rows_(size) {
+  explicit Pool(int size) : rows_(size), taken_(size, false) {
     for (int i = size - 1; i >= 0; --i) free_.push_back(i);
   }
 
   int size() const { return static_cast<int>(rows_.size()); }
   int freeCount() const { return static_cast<int>(free_.size()); }
   int usedCount() const { return size() - freeCount(); }
+  int heldCount() const { return usedCount() - static_cast<int>(retired_.size()); }
   int copyCost(int index) const { return rows_[index].fresh ? 0 : 1; }
-  Row& operator[](int index) { return rows_[index]; }
-  const Row& operator[](int index) const { return rows_[index]; }
+  bool isFree(int index) const { return !taken_[index]; }
+  Item& operator[](int index) { return rows_[index]; }
+  const Item& operator[](int index) const { return rows_[index]; }
+
+  int takenSinceCommit() const { return takenCount_; }
 
   int take() {
     if (free_.empty()) std::abort();
     int index = free_.back();
     free_.pop_back();
-    rows_[index] = Row();
-    rows_[index].used = true;
-    rows_[index].fresh = true;
-    fresh_.push_back(index);
-    return index;
+    return claim(index);
+  }
+
+  // take a given free row
+  int take(int index) {
+    if (taken_[index]) std::abort();
+    free_.erase(std::find(free_.begin(), free_.end(), index));
+    return claim(index);
   }
 
   int rewrite(int index) {
@@ -168,6 +192,7 @@ class Pool {
     if (rows_[index].fresh) {
       rows_[index].used = false;
       rows_[index].fresh = false;
+      taken_[index] = false;
       free_.push_back(index);
     } else {
       retired_.push_back(index);
@@ -175,8 +200,10 @@ class Pool {
   }
 
   void commit() {
+    takenCount_ = 0;
     for (int index : retired_) {
       rows_[index].used = false;
+      taken_[index] = false;
       free_.push_back(index);
     }
     retired_.clear();
@@ -185,29 +212,53 @@ class Pool {
   }
 
  private:
-  std::vector<Row> rows_;
+  int claim(int index) {
+    ++takenCount_;
+    taken_[index] = true;
+    rows_[index] = Item();
+    rows_[index].used = true;
+    rows_[index].fresh = true;
+    fresh_.push_back(index);
+    return index;
+  }
+
+  std::vector<Item> rows_;
+  std::vector<bool> taken_;
   std::vector<int> free_;
   std::vector<int> retired_;
   std::vector<int> fresh_;
+  int takenCount_ = 0;
 };
 
 struct Stats {
   int routes = 0;
   int l1Used = 0;
   int bucketsUsed = 0;
+  int rowsUsed = 0;
   int pivots = 0;
-  long l1Splits = 0;
+  long entrySplits = 0;
   long bucketSplits = 0;
-  long shifts = 0;
+  long grows = 0;
   long bucketMerges = 0;
-  long pairMerges = 0;
+  long entryMerges = 0;
+  long rowWrites = 0;  // new l2 rows written, copies and additions
+  // most rows and buckets one transaction took: [0] inserts, [1] deletes
+  std::array<int, 2> peakRowsBank{};
+  std::array<int, 2> peakRows{};
+  std::array<int, 2> peakBuckets{};
+};
+
+// resources a step takes: rows per bank, l3 buckets, l1 entries
+struct Need {
+  std::array<int, kL2Banks> rows{};
+  int buckets = 0;
+  int entries = 0;
 };
 
 // heavy-path walk: from start, step to the child holding more keys (ties to the 0 child) and
-// score every node passed; a negative score rejects the node
+// score every node passed; a negative score rejects the node, the first of equal scores wins
 template <class Score>
-bool heavyPath(const std::vector<Prefix>& keys, const Prefix& start, int maxLen, bool deepTie, Score score,
-               Prefix& best) {
+bool heavyPath(const std::vector<Prefix>& keys, const Prefix& start, int maxLen, Score score, Prefix& best) {
   Prefix node = start;
   int bestScore = INT_MAX;
   bool found = false;
@@ -226,7 +277,7 @@ bool heavyPath(const std::vector<Prefix>& keys, const Prefix& start, int maxLen,
     if (countZero + countOne == 0) break;
     node = countOne > countZero ? one : zero;
     int value = score(node, std::max(countZero, countOne));
-    if (value >= 0 && (value < bestScore || (deepTie && value == bestScore))) {
+    if (value >= 0 && value < bestScore) {
       bestScore = value;
       best = node;
       found = true;
@@ -235,84 +286,44 @@ bool heavyPath(const std::vector<Prefix>& keys, const Prefix& start, int maxLen,
   return found;
 }
 
+inline int rowsFor(int pivots) { return (pivots + kRowPivots - 1) / kRowPivots; }
+
 class Alpm {
  public:
   Alpm(int keyBits, int buckets, const Policy& policy)
-      : keyBits_(keyBits), policy_(policy), buckets_(buckets), pairs_(kPairRows) {}
+      : keyBits_(keyBits), policy_(policy), buckets_(buckets), banks_(kL2Banks, Pool<Row>(kL2BankRows)) {}
 
+  // the engine plans a whole insert before its first write, so a failed insert changes nothing; the model
+  // undoes the steps instead, from a copy taken while some resource is close enough to run out
   Status insert(const Prefix& route) {
-    for (int step = 0; step < 8; ++step) {
-      int e = findEntry(route);
-      if (e < 0) {
-        Status status = createTop();
-        if (status != Status::ok) return status;
-        continue;
+    floor_ = policy_.reserve;
+    deleting_ = false;
+    bool close = buckets_.freeCount() < 8 || freeEntries() < 2;
+    for (const Pool<Row>& bank : banks_) close = close || bank.freeCount() < policy_.reserve + 8;
+    if (!close) {
+      Status status = insertSteps(route);
+      if (status != Status::ok && status != Status::exists) {
+        std::fprintf(stderr, "insert failed with room left\n");
+        std::abort();
       }
-
-      // no pivot covers the route: vrf root under a vrf-spanning entry
-      int v = findPivot(pairs_[l1_[e].pair], route);
-      if (v < 0) {
-        if (pairs_[l1_[e].pair].count == kPairPivots) {
-          Status status = splitPair(e);
-          if (status != Status::ok) return status;
-          continue;
-        }
-        if (pairs_.freeCount() < pairs_.copyCost(l1_[e].pair)) return Status::l2Full;
-        Pair& pair = rewritePair(e);
-        pair.pivots[pair.count++] = Pivot{vrfRoot(route), -1};
-        continue;
-      }
-
-      // pivot without a bucket
-      int b = pairs_[l1_[e].pair].pivots[v].bucket;
-      if (b < 0) {
-        if (buckets_.freeCount() < 1) return Status::l3Full;
-        if (pairs_.freeCount() < pairs_.copyCost(l1_[e].pair)) return Status::l2Full;
-        int fresh = buckets_.take();
-        rewritePair(e).pivots[v].bucket = fresh;
-        continue;
-      }
-
-      Bucket& bucket = buckets_[b];
-      for (int i = 0; i < bucket.count; ++i) {
-        if (bucket.routes[i] == route) return Status::exists;
-      }
-      if (bucket.count < kBucketSlots) {
-        bucket.routes[bucket.count++] = route;
-        ++routes_;
-        return Status::ok;
-      }
-
-      // shift into a neighbouring bucket
-      if (policy_.shift && shiftBucket(e, v, route)) {
-        ++routes_;
-        return Status::ok;
-      }
-
-      // bucket split
-      Prefix node;
-      if (!chooseBucketSplit(pairs_[l1_[e].pair].pivots[v].key, bucket, route, node)) return Status::noSplit;
-      if (pairs_[l1_[e].pair].count == kPairPivots) {
-        Status status = splitPair(e);
-        if (status != Status::ok) return status;
-        continue;
-      }
-      if (buckets_.freeCount() < 1 + buckets_.copyCost(b)) return Status::l3Full;
-      if (pairs_.freeCount() < pairs_.copyCost(l1_[e].pair)) return Status::l2Full;
-      splitBucket(e, v, node, route);
-      ++routes_;
-      return Status::ok;
+      return status;
     }
-    std::fprintf(stderr, "insert did not settle\n");
-    std::abort();
+    Alpm saved = *this;
+    Status status = insertSteps(route);
+    if (status != Status::ok) *this = saved;
+    return status;
   }
 
+  // a delete fails only when the rows for its default and pivot updates are missing, which needs more than
+  // the reserve's worth of deletes in one transaction; the merges are skipped when they find no room
   bool remove(const Prefix& route) {
+    floor_ = 0;
+    deleting_ = true;
     int e = findEntry(route);
     if (e < 0) return false;
-    int v = findPivot(pairs_[l1_[e].pair], route);
-    if (v < 0) return false;
-    int b = pairs_[l1_[e].pair].pivots[v].bucket;
+    Loc v = findPivot(e, route);
+    if (!v.ok()) return false;
+    int b = pivotAt(e, v).bucket;
     if (b < 0) return false;
     Bucket& bucket = buckets_[b];
     int slot = -1;
@@ -321,30 +332,61 @@ class Alpm {
     }
     if (slot < 0) return false;
 
+    // defaults that named the route fall back to the next shorter route covering it
+    Prefix next;
+    bool hasNext = longestCovering(bucket, route, next);
+    if (!hasNext && pivotAt(e, v).hasDef) {
+      next = pivotAt(e, v).def;
+      hasNext = true;
+    }
+    Need need;
+    forPivots(e, [&](Loc loc, const Pivot& p) {
+      if (p.hasDef && p.def == route) addWrite(e, loc.bank, need);
+    });
+    bool emptied = bucket.count == 1;
+    bool ownRoot = pivotAt(e, v).key == l1_[e].key;
+    if (emptied && (ownRoot || banks_[v.bank][l1_[e].row[v.bank]].count > 1)) addWrite(e, v.bank, need);
+    if (!fits(e, need)) return false;
+
     // the freed slot is reusable after settle, so this model only deletes in one-command transactions
     bucket.routes[slot] = bucket.routes[bucket.count - 1];
     --bucket.count;
     --routes_;
-
-    if (bucket.count == 0) {
-      buckets_.retire(b);
-      Pair& pair = rewritePair(e);
-      pair.pivots[v].bucket = -1;
-      std::vector<Pivot> pivots(pair.pivots.begin(), pair.pivots.begin() + pair.count);
-      setPivots(pair, normalize(l1_[e].key, pivots));
-    } else if (policy_.merge) {
-      mergeBucket(e, v, policy_.bucketMergeLimit);
+    forPivots(e, [&](Loc loc, const Pivot& p) {
+      if (!p.hasDef || p.def != route) return;
+      Pivot& written = writePivot(e, loc);
+      written.hasDef = hasNext;
+      written.def = next;
+    });
+    for (int f = 0; f < kL1Entries; ++f) {
+      if (!l1_[f].used || !l1_[f].hasDef || l1_[f].def != route) continue;
+      l1_[f].hasDef = hasNext || l1_[e].hasDef;
+      l1_[f].def = hasNext ? next : l1_[e].def;
     }
 
-    if (policy_.merge) {
-      mergeUp(e);
+    if (emptied) dropBucket(e, v);
+
+    // merges keep the reserve like inserts
+    floor_ = policy_.reserve;
+    if (!emptied && policy_.bucketMerge) {
+      mergeBucket(e, v);
     }
+    if (policy_.entryMerge && l1_[e].parent >= 0) mergeInto(e, l1_[e].parent);
+    if (l1_[e].used && !holdsRoute(e)) releaseEntry(e);
     return true;
   }
 
   void commit() {
+    int kind = deleting_ ? 1 : 0;
+    int rows = 0;
+    for (const Pool<Row>& bank : banks_) {
+      rows += bank.takenSinceCommit();
+      counts_.peakRowsBank[kind] = std::max(counts_.peakRowsBank[kind], bank.takenSinceCommit());
+    }
+    counts_.peakRows[kind] = std::max(counts_.peakRows[kind], rows);
+    counts_.peakBuckets[kind] = std::max(counts_.peakBuckets[kind], buckets_.takenSinceCommit());
     buckets_.commit();
-    pairs_.commit();
+    for (Pool<Row>& bank : banks_) bank.commit();
     for (int e : l1Retired_) l1_[e].held = false;
     l1Retired_.clear();
   }
@@ -354,54 +396,69 @@ class Alpm {
     s.routes = routes_;
     s.l1Used = l1Used_;
     s.bucketsUsed = buckets_.usedCount();
-    for (const L1Entry& entry : l1_) {
-      if (entry.used) s.pivots += pairs_[entry.pair].count;
+    for (const Pool<Row>& bank : banks_) s.rowsUsed += bank.usedCount();
+    for (int e = 0; e < kL1Entries; ++e) {
+      if (l1_[e].used) s.pivots += pivotCount(e);
     }
     return s;
   }
 
   int l1Used() const { return l1Used_; }
   bool entryUsed(int e) const { return l1_[e].used; }
+  int bankFree(int bank) const { return banks_[bank].freeCount(); }
 
-  // pivots per pair and routes per bucket
-  void histograms(std::vector<int>& perPair, std::vector<int>& perBucket, int& spanning) const {
-    perPair.assign(kPairPivots + 1, 0);
+  // entries by rows held, pivots per entry and routes per bucket
+  void histograms(std::vector<int>& perRows, std::vector<int>& perEntry, std::vector<int>& perBucket,
+                  int& spanning) const {
+    perRows.assign(kL2Banks + 1, 0);
+    perEntry.assign(kEntryPivots + 1, 0);
     perBucket.assign(kBucketSlots + 1, 0);
     spanning = 0;
-    for (const L1Entry& entry : l1_) {
-      if (!entry.used) continue;
-      const Pair& pair = pairs_[entry.pair];
-      ++perPair[pair.count];
-      spanning += entry.key.len < kVrfBits;
-      for (int i = 0; i < pair.count; ++i) {
-        if (pair.pivots[i].bucket >= 0) ++perBucket[buckets_[pair.pivots[i].bucket].count];
-      }
+    for (int e = 0; e < kL1Entries; ++e) {
+      if (!l1_[e].used) continue;
+      ++perRows[rowCount(e)];
+      ++perEntry[pivotCount(e)];
+      spanning += l1_[e].key.len < kVrfBits;
+      forPivots(e, [&](Loc, const Pivot& p) {
+        if (p.bucket >= 0) ++perBucket[buckets_[p.bucket].count];
+      });
     }
   }
 
   // one route of the entry, for the churn runs
   bool firstRoute(int e, Prefix& route) const {
-    const Pair& pair = pairs_[l1_[e].pair];
-    for (int i = 0; i < pair.count; ++i) {
-      int b = pair.pivots[i].bucket;
-      if (b >= 0 && buckets_[b].count > 0) {
-        route = buckets_[b].routes[0];
-        return true;
+    bool found = false;
+    forPivots(e, [&](Loc, const Pivot& p) {
+      if (!found && p.bucket >= 0 && buckets_[p.bucket].count > 0) {
+        route = buckets_[p.bucket].routes[0];
+        found = true;
       }
-    }
-    return false;
+    });
+    return found;
   }
 
   // structural invariants, empty when they hold
   std::string check(const std::vector<Prefix>& live) const {
     char text[256];
+    std::unordered_set<Prefix, PrefixHash> routeSet(live.begin(), live.end());
+    auto expectDefault = [&](const Prefix& key, int shortest, Prefix& def) {
+      for (int len = key.len - 1; len >= std::max(shortest, kVrfBits + 1); --len) {
+        if (routeSet.count(truncate(key, len))) {
+          def = truncate(key, len);
+          return true;
+        }
+      }
+      return false;
+    };
+    auto sameDefault = [](bool hasA, const Prefix& a, bool hasB, const Prefix& b) {
+      return hasA == hasB && (!hasA || a == b);
+    };
     for (const Prefix& route : live) {
       int e = findEntry(route);
       if (e < 0) return "route without an entry";
-      const Pair& pair = pairs_[l1_[e].pair];
-      int v = findPivot(pair, route);
-      if (v < 0 || pair.pivots[v].bucket < 0) return "route without a bucket";
-      const Bucket& bucket = buckets_[pair.pivots[v].bucket];
+      Loc v = findPivot(e, route);
+      if (!v.ok() || pivotAt(e, v).bucket < 0) return "route without a bucket";
+      const Bucket& bucket = buckets_[pivotAt(e, v).bucket];
       bool found = false;
       for (int i = 0; i < bucket.count; ++i) found = found || bucket.routes[i] == route;
       if (!found) return "route not in the bucket of its longest pivot";
@@ -410,6 +467,7 @@ class Alpm {
     long placed = 0;
     int entries = 0;
     int bucketsSeen = 0;
+    std::array<int, kL2Banks> rowsSeen{};
     std::vector<int> owner(buckets_.size(), -1);
     for (int e = 0; e < kL1Entries; ++e) {
       const L1Entry& entry = l1_[e];
@@ -420,45 +478,186 @@ class Alpm {
                       findParent(entry.key, e));
         return text;
       }
-      const Pair& pair = pairs_[entry.pair];
-      if (!pair.used || pair.count > kPairPivots) return "bad pair";
+      Prefix def;
+      bool hasDef = entry.key.len >= kVrfBits && expectDefault(entry.key, 0, def);
+      if (!sameDefault(entry.hasDef, entry.def, hasDef, def)) return "wrong l1 default";
+      int index = -1;
+      for (int bank = 0; bank < kL2Banks; ++bank) {
+        if (entry.row[bank] < 0) continue;
+        ++rowsSeen[bank];
+        const Row& row = banks_[bank][entry.row[bank]];
+        int valid = 0;
+        for (const Pivot& p : row.slots) valid += p.valid;
+        if (!row.used || valid != row.count) return "bad row";
+        if (valid == 0) return "empty row kept";
+        if (policy_.sameIndex && index >= 0 && entry.row[bank] != index) return "rows at different indices";
+        index = entry.row[bank];
+      }
       bool ownRoot = entry.key.len < kVrfBits;
-      for (int i = 0; i < pair.count; ++i) {
-        const Pivot& pivot = pair.pivots[i];
-        if (pivot.key.len < kVrfBits || !covers(entry.key, pivot.key)) return "pivot outside its entry";
-        if (findEntry(pivot.key) != e) return "pivot shadowed by a longer entry";
-        if (truncate(pivot.key, pivot.key.len) != pivot.key) return "pivot not normalized";
-        for (int j = 0; j < i; ++j) {
-          if (pair.pivots[j].key == pivot.key) return "duplicate pivot";
+      std::vector<Prefix> seen;
+      std::string error;
+      forPivots(e, [&](Loc loc, const Pivot& pivot) {
+        if (!error.empty()) return;
+        if (pivot.key.len < kVrfBits || !covers(entry.key, pivot.key)) error = "pivot outside its entry";
+        if (findEntry(pivot.key) != e) error = "pivot shadowed by a longer entry";
+        if (truncate(pivot.key, pivot.key.len) != pivot.key) error = "pivot not normalized";
+        for (const Prefix& other : seen) {
+          if (other == pivot.key) error = "duplicate pivot";
         }
+        seen.push_back(pivot.key);
         ownRoot = ownRoot || pivot.key == entry.key;
+        Prefix expected;
+        bool hasExpected = expectDefault(pivot.key, entry.key.len, expected);
+        if (!sameDefault(pivot.hasDef, pivot.def, hasExpected, expected)) error = "wrong pivot default";
         if (pivot.bucket < 0) {
-          if (pivot.key != entry.key) return "pivot without a bucket";
-          continue;
+          if (pivot.key != entry.key) error = "pivot without a bucket";
+          return;
         }
-        if (owner[pivot.bucket] >= 0) return "bucket shared";
+        if (owner[pivot.bucket] >= 0) error = "bucket shared";
         owner[pivot.bucket] = e;
         ++bucketsSeen;
         const Bucket& bucket = buckets_[pivot.bucket];
-        if (!bucket.used || bucket.count <= 0 || bucket.count > kBucketSlots) return "bad bucket";
+        if (!bucket.used || bucket.count < 0 || bucket.count > kBucketSlots) error = "bad bucket";
         for (int k = 0; k < bucket.count; ++k) {
           const Prefix& route = bucket.routes[k];
-          if (findEntry(route) != e || findPivot(pair, route) != i) return "route in the wrong bucket";
+          Loc found = findPivot(e, route);
+          if (findEntry(route) != e || found.bank != loc.bank || found.slot != loc.slot) {
+            error = "route in the wrong bucket";
+          }
         }
         placed += bucket.count;
-      }
+      });
+      if (!error.empty()) return error;
       if (!ownRoot) return "entry without its root pivot";
     }
     if (placed != static_cast<long>(live.size()) || routes_ != static_cast<int>(live.size())) {
       return "route count mismatch";
     }
     if (entries != l1Used_) return "l1 count mismatch";
-    if (bucketsSeen != buckets_.usedCount()) return "bucket leak";
-    if (entries != pairs_.usedCount()) return "pair leak";
+    if (bucketsSeen != buckets_.heldCount()) return "bucket leak";
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (rowsSeen[bank] != banks_[bank].heldCount()) return "row leak";
+    }
     return "";
   }
 
  private:
+  Status insertSteps(const Prefix& route) {
+    for (int step = 0; step < 8; ++step) {
+      int e = findEntry(route);
+      if (e < 0) {
+        Status status = createTop();
+        if (status != Status::ok) return status;
+        continue;
+      }
+
+      // no pivot covers the route: vrf root under a vrf-spanning entry
+      Loc v = findPivot(e, route);
+      if (!v.ok()) {
+        Loc at;
+        int grow = -1;
+        Need need;
+        if (!placeNew(e, -1, need, at, grow)) {
+          Status status = splitEntry(e);
+          if (status != Status::ok) return status;
+          continue;
+        }
+        if (!fits(e, need)) return Status::l2Full;
+        putPivot(e, at, grow, Pivot{true, vrfRoot(route), -1, false, Prefix()});
+        continue;
+      }
+
+      // pivot without a bucket
+      int b = pivotAt(e, v).bucket;
+      if (b < 0) {
+        Need need;
+        need.buckets = 1;
+        addWrite(e, v.bank, need);
+        if (buckets_.freeCount() < 1) return Status::l3Full;
+        if (!fits(e, need)) return Status::l2Full;
+        int fresh = buckets_.take();
+        writePivot(e, v).bucket = fresh;
+        continue;
+      }
+
+      Bucket& bucket = buckets_[b];
+      for (int i = 0; i < bucket.count; ++i) {
+        if (bucket.routes[i] == route) return Status::exists;
+      }
+      Need need = insertDefaultNeed(e, route);
+      if (bucket.count < kBucketSlots) {
+        if (!fits(e, need)) return Status::l2Full;
+        bucket.routes[bucket.count++] = route;
+        applyInsertDefaults(e, route);
+        ++routes_;
+        return Status::ok;
+      }
+
+      // bucket split, the new pivot goes into the row of the split pivot when it has room
+      Prefix node;
+      if (!chooseBucketSplit(pivotAt(e, v).key, bucket, route, node)) return Status::noSplit;
+      need.buckets = 1 + buckets_.copyCost(b);
+      addWrite(e, v.bank, need);
+      Loc at;
+      int grow = -1;
+      if (!placeNew(e, v.bank, need, at, grow)) {
+        Status status = splitEntry(e);
+        if (status != Status::ok) return status;
+        continue;
+      }
+      if (buckets_.freeCount() < need.buckets) return Status::l3Full;
+      if (!fits(e, need)) return Status::l2Full;
+      splitBucket(e, v, node, route, at, grow);
+      applyInsertDefaults(e, route);
+      ++routes_;
+      return Status::ok;
+    }
+    std::fprintf(stderr, "insert did not settle\n");
+    std::abort();
+  }
+
+  // longest route of a bucket that covers key and is shorter than it
+  static bool longestCovering(const Bucket& bucket, const Prefix& key, Prefix& best) {
+    bool found = false;
+    for (int i = 0; i < bucket.count; ++i) {
+      const Prefix& r = bucket.routes[i];
+      if (r.len < key.len && covers(r, key) && (!found || r.len > best.len)) {
+        best = r;
+        found = true;
+      }
+    }
+    return found;
+  }
+
+  // an inserted route becomes the default of every longer pivot of its entry and every longer l1 entry that
+  // it covers, where it is longer than the current default
+  static bool takesDefault(const Prefix& route, const Prefix& key, bool hasDef, const Prefix& def) {
+    return key.len > route.len && covers(route, key) && (!hasDef || def.len < route.len);
+  }
+
+  Need insertDefaultNeed(int e, const Prefix& route) const {
+    Need need;
+    forPivots(e, [&](Loc loc, const Pivot& p) {
+      if (takesDefault(route, p.key, p.hasDef, p.def)) addWrite(e, loc.bank, need);
+    });
+    return need;
+  }
+
+  void applyInsertDefaults(int e, const Prefix& route) {
+    forPivots(e, [&](Loc loc, const Pivot& p) {
+      if (!takesDefault(route, p.key, p.hasDef, p.def)) return;
+      Pivot& written = writePivot(e, loc);
+      written.hasDef = true;
+      written.def = route;
+    });
+    for (int f = 0; f < kL1Entries; ++f) {
+      if (!l1_[f].used || !takesDefault(route, l1_[f].key, l1_[f].hasDef, l1_[f].def)) continue;
+      l1_[f].hasDef = true;
+      l1_[f].def = route;
+    }
+  }
+
+  // lookups over the flops and the entry's rows
   int findEntry(const Prefix& key) const {
     int best = -1;
     for (int e = 0; e < kL1Entries; ++e) {
@@ -476,45 +675,297 @@ class Alpm {
     return best;
   }
 
-  int findPivot(const Pair& pair, const Prefix& key) const {
-    int best = -1;
-    for (int i = 0; i < pair.count; ++i) {
-      const Prefix& pivot = pair.pivots[i].key;
-      if (covers(pivot, key) && (best < 0 || pivot.len > pair.pivots[best].key.len)) best = i;
+  template <class Visit>
+  void forPivots(int e, Visit visit) const {
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (l1_[e].row[bank] < 0) continue;
+      const Row& row = banks_[bank][l1_[e].row[bank]];
+      for (int slot = 0; slot < kRowPivots; ++slot) {
+        if (row.slots[slot].valid) visit(Loc{bank, slot}, row.slots[slot]);
+      }
     }
+  }
+
+  const Pivot& pivotAt(int e, Loc loc) const { return banks_[loc.bank][l1_[e].row[loc.bank]].slots[loc.slot]; }
+
+  int pivotCount(int e) const {
+    int count = 0;
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (l1_[e].row[bank] >= 0) count += banks_[bank][l1_[e].row[bank]].count;
+    }
+    return count;
+  }
+
+  int rowCount(int e) const {
+    int count = 0;
+    for (int bank = 0; bank < kL2Banks; ++bank) count += l1_[e].row[bank] >= 0;
+    return count;
+  }
+
+  std::vector<Pivot> pivots(int e) const {
+    std::vector<Pivot> list;
+    forPivots(e, [&](Loc, const Pivot& p) { list.push_back(p); });
+    return list;
+  }
+
+  Loc findPivot(int e, const Prefix& key) const {
+    Loc best;
+    int bestLen = -1;
+    forPivots(e, [&](Loc loc, const Pivot& p) {
+      if (covers(p.key, key) && p.key.len > bestLen) {
+        best = loc;
+        bestLen = p.key.len;
+      }
+    });
     return best;
   }
 
   // longest pivot strictly shorter than key that covers it
-  int findAnchor(const Pair& pair, const Prefix& key) const {
-    int best = -1;
-    for (int i = 0; i < pair.count; ++i) {
-      const Prefix& pivot = pair.pivots[i].key;
-      if (pivot.len < key.len && covers(pivot, key) && (best < 0 || pivot.len > pair.pivots[best].key.len)) {
-        best = i;
+  Loc findAnchor(int e, const Prefix& key) const {
+    Loc best;
+    int bestLen = -1;
+    forPivots(e, [&](Loc loc, const Pivot& p) {
+      if (p.key.len < key.len && covers(p.key, key) && p.key.len > bestLen) {
+        best = loc;
+        bestLen = p.key.len;
       }
+    });
+    return best;
+  }
+
+  bool holdsRoute(int e) const {
+    bool found = false;
+    forPivots(e, [&](Loc, const Pivot& p) { found = found || (p.bucket >= 0 && buckets_[p.bucket].count > 0); });
+    return found;
+  }
+
+  // row accounting: a write copies a committed row into a new row of the same bank
+  bool rowFresh(int e, int bank) const {
+    int index = l1_[e].row[bank];
+    return index >= 0 && banks_[bank][index].fresh;
+  }
+
+  bool entryFresh(int e) const {
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (l1_[e].row[bank] >= 0 && !rowFresh(e, bank)) return false;
+    }
+    return true;
+  }
+
+  void addWrite(int e, int bank, Need& need) const {
+    if (policy_.sameIndex) {
+      // a copy moves every row of the entry to a new common index
+      if (entryFresh(e)) return;
+      for (int b = 0; b < kL2Banks; ++b) need.rows[b] = std::max(need.rows[b], l1_[e].row[b] >= 0 ? 1 : 0);
+      return;
+    }
+    if (!rowFresh(e, bank)) need.rows[bank] = std::max(need.rows[bank], 1);
+  }
+
+  int freeAfter(int bank, const Need& need) const { return banks_[bank].freeCount() - need.rows[bank]; }
+
+  // a common free index for the given banks, lowest first
+  int commonIndex(const std::array<bool, kL2Banks>& want) const {
+    for (int index = 0; index < kL2BankRows; ++index) {
+      bool free = true;
+      for (int bank = 0; bank < kL2Banks; ++bank) free = free && (!want[bank] || banks_[bank].isFree(index));
+      if (free) return index;
+    }
+    return -1;
+  }
+
+  std::array<bool, kL2Banks> banksOf(int e) const {
+    std::array<bool, kL2Banks> used{};
+    for (int bank = 0; bank < kL2Banks; ++bank) used[bank] = l1_[e].row[bank] >= 0;
+    return used;
+  }
+
+  bool fits(int e, const Need& need) const {
+    if (l1Used_ + need.entries > kL1Entries) return false;
+    if (policy_.sameIndex && e >= 0) {
+      std::array<bool, kL2Banks> want{};
+      bool any = false;
+      for (int bank = 0; bank < kL2Banks; ++bank) {
+        want[bank] = need.rows[bank] > 0;
+        any = any || want[bank];
+      }
+      if (!any) return true;
+      if (entryFresh(e) && l1_[e].row[firstBank(e)] >= 0) {
+        int index = l1_[e].row[firstBank(e)];
+        for (int bank = 0; bank < kL2Banks; ++bank) {
+          if (want[bank] && l1_[e].row[bank] < 0 && !banks_[bank].isFree(index)) return false;
+        }
+        return true;
+      }
+      return commonIndex(want) >= 0;
+    }
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (banks_[bank].freeCount() - need.rows[bank] < floor_) return false;
+    }
+    return true;
+  }
+
+  int firstBank(int e) const {
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (l1_[e].row[bank] >= 0) return bank;
+    }
+    return 0;
+  }
+
+  // bank for a new row: most free rows after the planned ones, ties to the lower bank
+  int pickBank(const std::array<bool, kL2Banks>& excluded, const Need& need, int reserve) const {
+    int best = -1;
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (excluded[bank]) continue;
+      int free = freeAfter(bank, need);
+      if (free > reserve && (best < 0 || free > freeAfter(best, need))) best = bank;
     }
     return best;
   }
 
-  Pair& rewritePair(int e) {
-    l1_[e].pair = pairs_.rewrite(l1_[e].pair);
-    return pairs_[l1_[e].pair];
-  }
-
-  void setPivots(Pair& pair, const std::vector<Pivot>& pivots) {
-    if (pivots.size() > kPairPivots) std::abort();
-    pair.count = static_cast<int>(pivots.size());
-    std::copy(pivots.begin(), pivots.end(), pair.pivots.begin());
-  }
-
-  // pivots without a bucket are dropped, except the entry's own root
-  std::vector<Pivot> normalize(const Prefix& entryKey, const std::vector<Pivot>& pivots) const {
-    std::vector<Pivot> kept;
-    for (const Pivot& pivot : pivots) {
-      if (pivot.bucket >= 0 || pivot.key == entryKey) kept.push_back(pivot);
+  // same-index naming grows only into a bank that is free at the entry's index
+  int pickGrowBank(int e, const Need& need) const {
+    std::array<bool, kL2Banks> owned = banksOf(e);
+    if (!policy_.sameIndex || rowCount(e) == 0) return pickBank(owned, need, floor_);
+    int best = -1;
+    int index = l1_[e].row[firstBank(e)];
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (owned[bank] || freeAfter(bank, need) <= floor_) continue;
+      if (!banks_[bank].isFree(index) && entryFresh(e)) continue;
+      if (best < 0 || freeAfter(bank, need) > freeAfter(best, need)) best = bank;
     }
-    return kept;
+    return best;
+  }
+
+  // slot for one more pivot: the preferred row, else the lowest bank with room, else a new row
+  bool placeNew(int e, int preferBank, Need& need, Loc& at, int& grow) const {
+    at = Loc();
+    grow = -1;
+    auto roomIn = [&](int bank) {
+      int index = l1_[e].row[bank];
+      if (index < 0) return -1;
+      const Row& row = banks_[bank][index];
+      for (int slot = 0; slot < kRowPivots; ++slot) {
+        if (!row.slots[slot].valid) return slot;
+      }
+      return -1;
+    };
+    if (preferBank >= 0 && roomIn(preferBank) >= 0) {
+      at = Loc{preferBank, roomIn(preferBank)};
+    } else {
+      for (int bank = 0; bank < kL2Banks && !at.ok(); ++bank) {
+        if (roomIn(bank) >= 0) at = Loc{bank, roomIn(bank)};
+      }
+    }
+    if (at.ok()) {
+      addWrite(e, at.bank, need);
+      return true;
+    }
+    if (rowCount(e) >= kL2Banks) return false;
+    grow = pickGrowBank(e, need);
+    if (grow < 0) return false;
+    if (policy_.sameIndex) {
+      addWrite(e, 0, need);
+      need.rows[grow] = std::max(need.rows[grow], 1);
+    } else {
+      need.rows[grow] += 1;
+    }
+    return true;
+  }
+
+  Row& writeRow(int e, int bank) {
+    if (policy_.sameIndex) return writeRowSameIndex(e, bank);
+    int& index = l1_[e].row[bank];
+    if (!banks_[bank][index].fresh) ++counts_.rowWrites;
+    index = banks_[bank].rewrite(index);
+    return banks_[bank][index];
+  }
+
+  // same-index naming moves the whole entry to a new index on its first write in a transaction
+  Row& writeRowSameIndex(int e, int bank) {
+    if (!entryFresh(e)) {
+      std::array<bool, kL2Banks> want = banksOf(e);
+      int index = commonIndex(want);
+      if (index < 0) std::abort();
+      for (int b = 0; b < kL2Banks; ++b) {
+        if (!want[b]) continue;
+        int copy = banks_[b].take(index);
+        banks_[b][copy] = banks_[b][l1_[e].row[b]];
+        banks_[b][copy].fresh = true;
+        banks_[b].retire(l1_[e].row[b]);
+        l1_[e].row[b] = copy;
+        ++counts_.rowWrites;
+      }
+    }
+    return banks_[bank][l1_[e].row[bank]];
+  }
+
+  Pivot& writePivot(int e, Loc loc) { return writeRow(e, loc.bank).slots[loc.slot]; }
+
+  int addRow(int e, int bank) {
+    int index;
+    if (policy_.sameIndex) {
+      int any = firstBank(e);
+      if (rowCount(e) > 0) writeRowSameIndex(e, any);
+      if (rowCount(e) > 0 && banks_[bank].isFree(l1_[e].row[any])) {
+        index = banks_[bank].take(l1_[e].row[any]);
+      } else if (rowCount(e) > 0) {
+        // the index is taken in the new bank: move the entry
+        std::array<bool, kL2Banks> want = banksOf(e);
+        want[bank] = true;
+        int target = commonIndex(want);
+        if (target < 0) std::abort();
+        for (int b = 0; b < kL2Banks; ++b) {
+          if (l1_[e].row[b] < 0) continue;
+          int copy = banks_[b].take(target);
+          banks_[b][copy] = banks_[b][l1_[e].row[b]];
+          banks_[b][copy].fresh = true;
+          banks_[b].retire(l1_[e].row[b]);
+          l1_[e].row[b] = copy;
+          ++counts_.rowWrites;
+        }
+        index = banks_[bank].take(target);
+      } else {
+        std::array<bool, kL2Banks> want{};
+        want[bank] = true;
+        index = banks_[bank].take(commonIndex(want));
+      }
+    } else {
+      index = banks_[bank].take();
+    }
+    l1_[e].row[bank] = index;
+    ++counts_.rowWrites;
+    return index;
+  }
+
+  void putPivot(int e, Loc at, int grow, const Pivot& pivot) {
+    if (grow >= 0) {
+      addRow(e, grow);
+      at = Loc{grow, 0};
+      ++counts_.grows;
+    }
+    Row& row = writeRow(e, at.bank);
+    row.slots[at.slot] = pivot;
+    ++row.count;
+  }
+
+  // a row left without pivots is dropped instead of copied
+  void removePivot(int e, Loc loc) {
+    int index = l1_[e].row[loc.bank];
+    if (banks_[loc.bank][index].count == 1) {
+      banks_[loc.bank].retire(index);
+      l1_[e].row[loc.bank] = -1;
+      return;
+    }
+    Row& row = writeRow(e, loc.bank);
+    row.slots[loc.slot] = Pivot();
+    --row.count;
+  }
+
+  int freeEntries() const {
+    int count = 0;
+    for (const L1Entry& entry : l1_) count += !entry.used && !entry.held;
+    return count;
   }
 
   int freeEntry() const {
@@ -527,8 +978,8 @@ class Alpm {
   Status createTop() {
     int e = freeEntry();
     if (e < 0) return Status::l1Full;
-    if (pairs_.freeCount() < 1) return Status::l2Full;
-    l1_[e] = L1Entry{true, false, Prefix{}, pairs_.take(), -1};
+    l1_[e] = L1Entry{};
+    l1_[e].used = true;
     ++l1Used_;
     for (int i = 0; i < kL1Entries; ++i) {
       if (i != e && l1_[i].used && l1_[i].parent < 0) l1_[i].parent = e;
@@ -536,179 +987,225 @@ class Alpm {
     return Status::ok;
   }
 
-  Status splitPair(int e) {
-    const Pair& pair = pairs_[l1_[e].pair];
-    std::vector<Prefix> keys;
-    for (int i = 0; i < pair.count; ++i) keys.push_back(pair.pivots[i].key);
-    int total = pair.count;
-    auto needsRoot = [&](const Prefix& node) {
-      if (node.len < kVrfBits) return false;
-      for (int i = 0; i < pair.count; ++i) {
-        if (pair.pivots[i].key == node) return false;
-      }
-      return true;
-    };
-    auto score = [&](const Prefix& node, int count) {
-      bool root = needsRoot(node);
-      if (root && !policy_.pairAnyNode) return -1;
-      int moved = count + (root ? 1 : 0);
-      int kept = total - count;
-      if (count < 1 || kept < 1 || moved > kPairPivots - 1 || kept > kPairPivots - 1) return -1;
-      return std::abs(moved - kept);
-    };
-    Prefix node;
-    if (!heavyPath(keys, l1_[e].key, keyBits_, policy_.deepTie, score, node)) return Status::noSplit;
-
-    int f = freeEntry();
-    if (f < 0) return Status::l1Full;
-    if (pairs_.freeCount() < 1 + pairs_.copyCost(l1_[e].pair)) return Status::l2Full;
-
-    // a new root takes the anchor's routes under the node
-    bool root = needsRoot(node);
-    int anchor = root ? findAnchor(pair, node) : -1;
-    std::vector<Prefix> under;
-    std::vector<Prefix> left;
-    if (anchor >= 0 && pair.pivots[anchor].bucket >= 0) {
-      const Bucket& bucket = buckets_[pair.pivots[anchor].bucket];
-      for (int i = 0; i < bucket.count; ++i) {
-        (covers(node, bucket.routes[i]) ? under : left).push_back(bucket.routes[i]);
-      }
-    }
-    if (!under.empty()) {
-      int need = 1 + (left.empty() ? 0 : buckets_.copyCost(pair.pivots[anchor].bucket));
-      if (buckets_.freeCount() < need) return Status::l3Full;
-    }
-
-    std::vector<Pivot> stay;
-    std::vector<Pivot> go;
-    int anchorStay = -1;
-    for (int i = 0; i < total; ++i) {
-      if (covers(node, pair.pivots[i].key)) {
-        go.push_back(pair.pivots[i]);
-      } else {
-        if (i == anchor) anchorStay = static_cast<int>(stay.size());
-        stay.push_back(pair.pivots[i]);
-      }
-    }
-    if (root) {
-      int rootBucket = -1;
-      if (!under.empty()) {
-        rootBucket = buckets_.take();
-        Bucket& moved = buckets_[rootBucket];
-        for (const Prefix& route : under) moved.routes[moved.count++] = route;
-        Pivot& a = stay[anchorStay];
-        if (left.empty()) {
-          buckets_.retire(a.bucket);
-          a.bucket = -1;
-        } else {
-          a.bucket = buckets_.rewrite(a.bucket);
-          Bucket& rest = buckets_[a.bucket];
-          rest.count = 0;
-          for (const Prefix& route : left) rest.routes[rest.count++] = route;
+  // a pack lays the pivots 16 to a row into new rows, each in the bank with the most free rows that the
+  // pack has not used yet, and frees every old row of the entry
+  void planPack(int e, int count, Need& need, std::array<int, kL2Banks>& banks, bool& ok) const {
+    int rows = rowsFor(count);
+    banks.fill(0);
+    ok = true;
+    int placed = 0;
+    if (!policy_.sameIndex) {
+      std::array<bool, kL2Banks> excluded{};
+      for (; placed < rows; ++placed) {
+        int bank = pickBank(excluded, need, floor_);
+        if (bank < 0) {
+          ok = false;
+          return;
         }
+        banks[bank] = 1;
+        excluded[bank] = true;
+        need.rows[bank] += 1;
       }
-      go.push_back(Pivot{node, rootBucket});
+      return;
     }
-
-    int fresh = pairs_.take();
-    setPivots(pairs_[fresh], go);
-    setPivots(rewritePair(e), normalize(l1_[e].key, stay));
-
-    // entries under the node move to the new parent
-    for (int i = 0; i < kL1Entries; ++i) {
-      if (l1_[i].used && l1_[i].parent == e && covers(node, l1_[i].key)) l1_[i].parent = f;
+    for (int bank = 0; bank < kL2Banks && placed < rows; ++bank) {
+      if (e >= 0 && l1_[e].row[bank] >= 0) {
+        banks[bank] = 1;
+        ++placed;
+      }
     }
-    l1_[f] = L1Entry{true, false, node, fresh, e};
-    ++l1Used_;
-    ++counts_.l1Splits;
-    return Status::ok;
+    if (policy_.sameIndex) {
+      // the packed rows go to one new common index unless the entry is fresh
+      std::array<bool, kL2Banks> excluded{};
+      for (int bank = 0; bank < kL2Banks; ++bank) excluded[bank] = banks[bank] != 0;
+      while (placed < rows) {
+        int bank = pickBank(excluded, need, floor_);
+        if (bank < 0) {
+          ok = false;
+          return;
+        }
+        banks[bank] = 1;
+        excluded[bank] = true;
+        ++placed;
+      }
+      bool fresh = e >= 0 && entryFresh(e) && rowCount(e) > 0;
+      for (int bank = 0; bank < kL2Banks; ++bank) {
+        if (banks[bank] && !(fresh && l1_[e].row[bank] >= 0)) need.rows[bank] += 1;
+      }
+    }
   }
 
-  // move one pivot so that part of a full bucket lands in a neighbour with room: a child pivot moves up
-  // over some of the routes, or the bucket's own pivot moves down and leaves routes to its anchor
-  bool shiftBucket(int e, int v, const Prefix& route) {
-    const Pair& pair = pairs_[l1_[e].pair];
-    const Prefix pivot = pair.pivots[v].key;
-    int from = pair.pivots[v].bucket;
-    std::vector<Prefix> routes(buckets_[from].routes.begin(), buckets_[from].routes.begin() + buckets_[from].count);
-    routes.push_back(route);
-    int total = static_cast<int>(routes.size());
-    auto countUnder = [&](const Prefix& node) {
-      int count = 0;
-      for (const Prefix& r : routes) count += covers(node, r);
-      return count;
-    };
-    auto isPivot = [&](const Prefix& node) {
-      for (int i = 0; i < pair.count; ++i) {
-        if (pair.pivots[i].key == node) return true;
+  bool sameIndexFits(const std::vector<std::pair<int, std::array<int, kL2Banks>>>& packs) const {
+    // each packed entry needs its own common index; check them one after the other
+    std::vector<std::vector<bool>> taken(kL2Banks);
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      taken[bank].resize(kL2BankRows);
+      for (int index = 0; index < kL2BankRows; ++index) taken[bank][index] = !banks_[bank].isFree(index);
+    }
+    for (const auto& pack : packs) {
+      int e = pack.first;
+      bool fresh = e >= 0 && entryFresh(e) && rowCount(e) > 0;
+      if (fresh) {
+        int index = l1_[e].row[firstBank(e)];
+        bool ok = true;
+        for (int bank = 0; bank < kL2Banks; ++bank) {
+          if (pack.second[bank] && l1_[e].row[bank] < 0 && taken[bank][index]) ok = false;
+        }
+        if (ok) {
+          for (int bank = 0; bank < kL2Banks; ++bank) {
+            if (pack.second[bank]) taken[bank][index] = true;
+          }
+          continue;
+        }
+      }
+      int found = -1;
+      for (int index = 0; index < kL2BankRows && found < 0; ++index) {
+        bool free = true;
+        for (int bank = 0; bank < kL2Banks; ++bank) free = free && (!pack.second[bank] || !taken[bank][index]);
+        if (free) found = index;
+      }
+      if (found < 0) return false;
+      for (int bank = 0; bank < kL2Banks; ++bank) {
+        if (pack.second[bank]) taken[bank][found] = true;
+      }
+    }
+    return true;
+  }
+
+  void applyPack(int e, const std::vector<Pivot>& list, const std::array<int, kL2Banks>& banks) {
+    if (policy_.sameIndex) {
+      applyPackSameIndex(e, list, banks);
+      return;
+    }
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (l1_[e].row[bank] < 0) continue;
+      banks_[bank].retire(l1_[e].row[bank]);
+      l1_[e].row[bank] = -1;
+    }
+    size_t next = 0;
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (!banks[bank]) continue;
+      Row& row = banks_[bank][addRow(e, bank)];
+      row.slots.fill(Pivot());
+      row.count = 0;
+      while (row.count < kRowPivots && next < list.size()) row.slots[row.count++] = list[next++];
+    }
+    if (next != list.size()) std::abort();
+  }
+
+  void applyPackSameIndex(int e, const std::vector<Pivot>& list, const std::array<int, kL2Banks>& banks) {
+    bool fresh = entryFresh(e) && rowCount(e) > 0;
+    int index = fresh ? l1_[e].row[firstBank(e)] : -1;
+    std::array<bool, kL2Banks> want{};
+    for (int bank = 0; bank < kL2Banks; ++bank) want[bank] = banks[bank] != 0;
+    if (fresh) {
+      for (int bank = 0; bank < kL2Banks; ++bank) {
+        if (want[bank] && l1_[e].row[bank] < 0 && !banks_[bank].isFree(index)) fresh = false;
+      }
+    }
+    if (!fresh) index = commonIndex(want);
+    if (index < 0) std::abort();
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      int old = l1_[e].row[bank];
+      if (old >= 0 && !(fresh && want[bank])) {
+        banks_[bank].retire(old);
+        l1_[e].row[bank] = -1;
+      }
+    }
+    size_t next = 0;
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (!want[bank]) continue;
+      if (l1_[e].row[bank] < 0) {
+        l1_[e].row[bank] = banks_[bank].take(index);
+        ++counts_.rowWrites;
+      }
+      Row& row = banks_[bank][l1_[e].row[bank]];
+      row.slots.fill(Pivot());
+      row.count = 0;
+      while (row.count < kRowPivots && next < list.size()) row.slots[row.count++] = list[next++];
+    }
+    if (next != list.size()) std::abort();
+  }
+
+  bool packFits(int e, const Need& need, const std::vector<std::pair<int, std::array<int, kL2Banks>>>& packs) const {
+    if (l1Used_ + need.entries > kL1Entries) return false;
+    if (policy_.sameIndex) return sameIndexFits(packs);
+    (void)e;
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (banks_[bank].freeCount() - need.rows[bank] < floor_) return false;
+    }
+    return true;
+  }
+
+  // the split node is a pivot or shorter than the vrf bits, so the pivots under it move with their buckets
+  Status splitEntry(int e) {
+    std::vector<Pivot> all = pivots(e);
+    std::vector<Prefix> keys;
+    for (const Pivot& p : all) keys.push_back(p.key);
+    int total = static_cast<int>(all.size());
+    auto isKey = [&](const Prefix& node) {
+      for (const Pivot& p : all) {
+        if (p.key == node) return true;
       }
       return false;
     };
+    auto score = [&](const Prefix& node, int count) {
+      if (node.len >= kVrfBits && !isKey(node)) return -1;
+      int kept = total - count;
+      if (count < 1 || kept < 1 || count > kEntryPivots - 1 || kept > kEntryPivots - 1) return -1;
+      return std::abs(count - kept);
+    };
+    Prefix node;
+    if (!heavyPath(keys, l1_[e].key, keyBits_, score, node)) return Status::noSplit;
+    int f = freeEntry();
+    if (f < 0) return Status::l1Full;
 
-    int bestScore = kBucketSlots + 1;
-    int target = -1;
-    bool moveOwn = false;
-    Prefix bestNode;
-
-    // a child pivot moves up toward the full bucket
-    for (int q = 0; q < pair.count; ++q) {
-      if (q == v || pair.pivots[q].bucket < 0 || findAnchor(pair, pair.pivots[q].key) != v) continue;
-      int held = buckets_[pair.pivots[q].bucket].count;
-      for (int len = pivot.len + 1; len < pair.pivots[q].key.len; ++len) {
-        Prefix node = truncate(pair.pivots[q].key, len);
-        int moved = countUnder(node);
-        if (moved < 1 || held + moved > kBucketSlots) continue;
-        int score = std::max(total - moved, held + moved);
-        if (score < bestScore || (score == bestScore && before(node, bestNode))) {
-          bestScore = score;
-          target = q;
-          moveOwn = false;
-          bestNode = node;
-        }
+    std::vector<Pivot> stay;
+    std::vector<Pivot> go;
+    bool rootDef = false;
+    Prefix rootDefRoute;
+    for (const Pivot& p : all) {
+      if (!covers(node, p.key)) {
+        stay.push_back(p);
+        continue;
       }
-    }
-
-    // the bucket's own pivot moves down, its anchor takes the routes left outside
-    int a = findAnchor(pair, pivot);
-    if (a >= 0) {
-      int held = pair.pivots[a].bucket >= 0 ? buckets_[pair.pivots[a].bucket].count : 0;
-      Prefix node;
-      auto score = [&](const Prefix& n, int count) {
-        int left = total - count;
-        if (left < 1 || held + left > kBucketSlots || isPivot(n)) return -1;
-        return std::max(count, held + left);
-      };
-      if (heavyPath(routes, pivot, keyBits_, false, score, node)) {
-        int value = score(node, countUnder(node));
-        if (value < bestScore || (value == bestScore && before(node, bestNode))) {
-          bestScore = value;
-          target = a;
-          moveOwn = true;
-          bestNode = node;
-        }
+      if (p.key == node) {
+        rootDef = p.hasDef;
+        rootDefRoute = p.def;
       }
+      Pivot moved = p;
+      if (moved.hasDef && moved.def.len < node.len) moved.hasDef = false;
+      go.push_back(moved);
     }
-    if (target < 0) return false;
 
-    int into = pair.pivots[target].bucket;
-    int need = buckets_.copyCost(from) + (into >= 0 ? buckets_.copyCost(into) : 1);
-    if (buckets_.freeCount() < need || pairs_.freeCount() < pairs_.copyCost(l1_[e].pair)) return false;
+    // the old entry's rows are planned before the new entry's
+    Need need;
+    need.entries = 1;
+    std::array<int, kL2Banks> stayBanks{};
+    std::array<int, kL2Banks> goBanks{};
+    bool ok = true;
+    planPack(e, static_cast<int>(stay.size()), need, stayBanks, ok);
+    if (ok) planPack(-1, static_cast<int>(go.size()), need, goBanks, ok);
+    if (!ok || !packFits(e, need, {{e, stayBanks}, {-1, goBanks}})) return Status::l2Full;
 
-    int kept = buckets_.rewrite(from);
-    int taken = into >= 0 ? buckets_.rewrite(into) : buckets_.take();
-    Bucket& source = buckets_[kept];
-    Bucket& sink = buckets_[taken];
-    source.count = 0;
-    for (const Prefix& r : routes) {
-      Bucket& place = covers(bestNode, r) != moveOwn ? sink : source;
-      place.routes[place.count++] = r;
+    l1_[f] = L1Entry{};
+    l1_[f].used = true;
+    l1_[f].key = node;
+    l1_[f].parent = e;
+    if (node.len >= kVrfBits) {
+      l1_[f].hasDef = rootDef || l1_[e].hasDef;
+      l1_[f].def = rootDef ? rootDefRoute : l1_[e].def;
     }
-    Pair& rewritten = rewritePair(e);
-    rewritten.pivots[v].bucket = kept;
-    rewritten.pivots[target].bucket = taken;
-    rewritten.pivots[moveOwn ? v : target].key = bestNode;
-    ++counts_.shifts;
-    return true;
+    ++l1Used_;
+    applyPack(f, go, goBanks);
+    applyPack(e, stay, stayBanks);
+
+    // entries under the node move to the new parent
+    for (int i = 0; i < kL1Entries; ++i) {
+      if (i != f && l1_[i].used && l1_[i].parent == e && covers(node, l1_[i].key)) l1_[i].parent = f;
+    }
+    ++counts_.entrySplits;
+    return Status::ok;
   }
 
   bool chooseBucketSplit(const Prefix& pivot, const Bucket& bucket, const Prefix& route, Prefix& node) const {
@@ -719,11 +1216,11 @@ class Alpm {
       if (count < 1 || count > kBucketSlots || total - count > kBucketSlots) return -1;
       return std::abs(2 * count - total);
     };
-    return heavyPath(keys, pivot, keyBits_, policy_.deepTie, score, node);
+    return heavyPath(keys, pivot, keyBits_, score, node);
   }
 
-  void splitBucket(int e, int v, const Prefix& node, const Prefix& route) {
-    int old = pairs_[l1_[e].pair].pivots[v].bucket;
+  void splitBucket(int e, Loc v, const Prefix& node, const Prefix& route, Loc at, int grow) {
+    int old = pivotAt(e, v).bucket;
     std::vector<Prefix> routes(buckets_[old].routes.begin(), buckets_[old].routes.begin() + buckets_[old].count);
     routes.push_back(route);
 
@@ -737,77 +1234,81 @@ class Alpm {
       target.routes[target.count++] = r;
     }
 
-    Pair& pair = rewritePair(e);
-    pair.pivots[v].bucket = kept;
-    pair.pivots[pair.count++] = Pivot{node, moved};
+    // the new pivot's default is the longest route left above it, else the split pivot's default
+    Pivot added{true, node, moved, pivotAt(e, v).hasDef, pivotAt(e, v).def};
+    for (const Prefix& r : routes) {
+      if (r.len < node.len && covers(r, node) && (!added.hasDef || r.len > added.def.len)) {
+        added.hasDef = true;
+        added.def = r;
+      }
+    }
+    writePivot(e, v).bucket = kept;
+    putPivot(e, at, grow, added);
     ++counts_.bucketSplits;
   }
 
-  // routes of a pivot and of its anchor together, -1 when they cannot merge
-  int mergedCount(const Pair& pair, int v) const {
-    int a = findAnchor(pair, pair.pivots[v].key);
-    if (a < 0 || pair.pivots[v].bucket < 0) return -1;
-    int into = pair.pivots[a].bucket;
-    return buckets_[pair.pivots[v].bucket].count + (into >= 0 ? buckets_[into].count : 0);
+  // a bucket left empty is freed and its pivot removed; the entry's own root only loses the bucket
+  void dropBucket(int e, Loc v) {
+    buckets_.retire(pivotAt(e, v).bucket);
+    if (pivotAt(e, v).key == l1_[e].key) {
+      writePivot(e, v).bucket = -1;
+    } else {
+      removePivot(e, v);
+    }
   }
 
-  // merge a bucket into the bucket of the next shorter pivot of the pair
-  bool mergeBucket(int e, int v, int limit) {
-    const Pair& pair = pairs_[l1_[e].pair];
-    int total = mergedCount(pair, v);
-    if (total < 0 || total > limit) return false;
-    int a = findAnchor(pair, pair.pivots[v].key);
-    int from = pair.pivots[v].bucket;
-    int into = pair.pivots[a].bucket;
-    int need = into >= 0 ? buckets_.copyCost(into) : 1;
-    if (buckets_.freeCount() < need || pairs_.freeCount() < pairs_.copyCost(l1_[e].pair)) return false;
+  // merge a bucket into the bucket of its anchor
+  bool mergeBucket(int e, Loc v) {
+    Loc a = findAnchor(e, pivotAt(e, v).key);
+    if (!a.ok()) return false;
+    int from = pivotAt(e, v).bucket;
+    int into = pivotAt(e, a).bucket;
+    int total = buckets_[from].count + (into >= 0 ? buckets_[into].count : 0);
+    if (total > policy_.bucketMergeLimit) return false;
+    Need need;
+    need.buckets = into >= 0 ? buckets_.copyCost(into) : 0;
+    addWrite(e, a.bank, need);
+    if (banks_[v.bank][l1_[e].row[v.bank]].count > 1 || v.bank == a.bank) addWrite(e, v.bank, need);
+    if (buckets_.freeCount() < need.buckets || !fits(e, need)) return false;
 
-    int target = into >= 0 ? buckets_.rewrite(into) : buckets_.take();
-    const Bucket& source = buckets_[from];
-    Bucket& merged = buckets_[target];
-    for (int i = 0; i < source.count; ++i) merged.routes[merged.count++] = source.routes[i];
-    buckets_.retire(from);
+    // an anchor without a bucket takes the bucket as it is
+    int target = from;
+    if (into >= 0) {
+      target = buckets_.rewrite(into);
+      const Bucket& source = buckets_[from];
+      Bucket& merged = buckets_[target];
+      for (int i = 0; i < source.count; ++i) merged.routes[merged.count++] = source.routes[i];
+      buckets_.retire(from);
+    }
 
-    Pair& rewritten = rewritePair(e);
-    rewritten.pivots[a].bucket = target;
-    rewritten.pivots[v] = rewritten.pivots[rewritten.count - 1];
-    --rewritten.count;
+    writePivot(e, a).bucket = target;
+    removePivot(e, v);
     ++counts_.bucketMerges;
     return true;
   }
 
-  std::vector<Pivot> mergedPivots(int child, int parent) const {
-    const Pair& upper = pairs_[l1_[parent].pair];
-    const Pair& lower = pairs_[l1_[child].pair];
-    std::vector<Pivot> pivots(upper.pivots.begin(), upper.pivots.begin() + upper.count);
-    pivots.insert(pivots.end(), lower.pivots.begin(), lower.pivots.begin() + lower.count);
-    return normalize(l1_[parent].key, pivots);
-  }
-
-  // move every pivot of child into the pair of its parent entry and free the child
+  // move every pivot of child into the rows of its parent and free the child; the child's root is dropped
+  // when it has no bucket, and a moved pivot without a default takes the child's default if the parent allows it
   bool mergeInto(int child, int parent) {
-    std::vector<Pivot> pivots = mergedPivots(child, parent);
-    if (static_cast<int>(pivots.size()) > policy_.pairMergeLimit) return false;
-    if (pairs_.freeCount() < pairs_.copyCost(l1_[parent].pair)) return false;
-    setPivots(rewritePair(parent), pivots);
-    releaseEntry(child);
-    ++counts_.pairMerges;
-    return true;
-  }
-
-  bool entryEmpty(int e) const {
-    const Pair& pair = pairs_[l1_[e].pair];
-    for (int i = 0; i < pair.count; ++i) {
-      if (pair.pivots[i].bucket >= 0) return false;
+    std::vector<Pivot> list = pivots(parent);
+    const L1Entry& lower = l1_[child];
+    for (Pivot p : pivots(child)) {
+      if (p.bucket < 0) continue;
+      if (!p.hasDef && lower.hasDef && lower.def.len >= l1_[parent].key.len) {
+        p.hasDef = true;
+        p.def = lower.def;
+      }
+      list.push_back(p);
     }
-    return true;
-  }
-
-  bool mergeUp(int e) {
-    int parent = l1_[e].parent;
-    if (parent >= 0) return mergeInto(e, parent);
-    if (!entryEmpty(e)) return false;
-    releaseEntry(e);
+    if (static_cast<int>(list.size()) > policy_.entryMergeLimit) return false;
+    Need need;
+    std::array<int, kL2Banks> banks{};
+    bool ok = true;
+    planPack(parent, static_cast<int>(list.size()), need, banks, ok);
+    if (!ok || !packFits(parent, need, {{parent, banks}})) return false;
+    applyPack(parent, list, banks);
+    releaseEntry(child);
+    ++counts_.entryMerges;
     return true;
   }
 
@@ -815,7 +1316,9 @@ class Alpm {
     for (int i = 0; i < kL1Entries; ++i) {
       if (l1_[i].used && l1_[i].parent == e) l1_[i].parent = l1_[e].parent;
     }
-    pairs_.retire(l1_[e].pair);
+    for (int bank = 0; bank < kL2Banks; ++bank) {
+      if (l1_[e].row[bank] >= 0) banks_[bank].retire(l1_[e].row[bank]);
+    }
     l1_[e] = L1Entry{};
     l1_[e].held = true;
     l1Retired_.push_back(e);
@@ -825,11 +1328,13 @@ class Alpm {
   int keyBits_;
   Policy policy_;
   Pool<Bucket> buckets_;
-  Pool<Pair> pairs_;
+  std::vector<Pool<Row>> banks_;
   std::array<L1Entry, kL1Entries> l1_{};
   std::vector<int> l1Retired_;
   int l1Used_ = 0;
   int routes_ = 0;
+  int floor_ = 0;
+  bool deleting_ = false;
   Stats counts_;
 };
 
