@@ -4,6 +4,7 @@ module kc_tmem_bank_chk #(
     parameter  int ROWS       = kc_pkg::EM_ROWS,
     parameter  int SUB_BANKS  = kc_pkg::SUB_BANKS,
     parameter  int INIT_ROW_W = $clog2(kc_pkg::INIT_SWEEP_ROWS),
+    parameter  bit SHADOW     = 1'b1,
     localparam int CW_W       = SLOT_W + kc_pkg::secded_check_w(SLOT_W),
     localparam int ROW_W      = $clog2(ROWS),
     localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
@@ -380,7 +381,7 @@ module kc_tmem_bank_chk #(
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      chk_landed_row[s] = landed(
+      chk_landed_row[s] = SHADOW ? landed(
         chk_wr_row_now[s],
         chk_wr_mask[s],
         chk_wr_data[s],
@@ -388,7 +389,7 @@ module kc_tmem_bank_chk #(
         chk_obs_data[s],
         chk_obs_err[s],
         chk_obs_raw[s]
-      );
+      ) : '0;
     end
   end
 
@@ -409,7 +410,7 @@ module kc_tmem_bank_chk #(
       for (int sb = 0; sb < SUB_BANKS; sb++) begin
         chk_shadow[init_row_in(sb)] <= clean_zero_row();
       end
-    end else if (mnt_wdone) begin
+    end else if (SHADOW && mnt_wdone) begin
       chk_shadow[chk_wr_row] <= chk_landed_row;
     end
   end
@@ -432,19 +433,19 @@ module kc_tmem_bank_chk #(
     if (chk_take_read) begin
       chk_rd_row_d1 <= mnt_row;
     end
-    if (chk_lkp_pipe[1]) begin
+    if (SHADOW && chk_lkp_pipe[1]) begin
       chk_lkp_expect_d2 <= row_after(chk_lkp_row_d1);
     end
-    if (chk_lkp_pipe[2]) begin
+    if (SHADOW && chk_lkp_pipe[2]) begin
       chk_lkp_expect_d3 <= chk_lkp_expect_d2;
     end
-    if (chk_rd_pipe[1]) begin
+    if (SHADOW && chk_rd_pipe[1]) begin
       chk_rd_expect_d2 <= row_after(chk_rd_row_d1);
     end
-    if (chk_rd_pipe[2]) begin
+    if (SHADOW && chk_rd_pipe[2]) begin
       chk_rd_expect_d3 <= chk_rd_expect_d2;
     end
-    if (chk_wr_busy && chk_wr_age == AgeW'(1)) begin
+    if (SHADOW && chk_wr_busy && chk_wr_age == AgeW'(1)) begin
       chk_wr_expect <= row_after(chk_wr_row);
     end
   end
@@ -467,34 +468,34 @@ module kc_tmem_bank_chk #(
   a_merge_age :
   assert property (@(posedge clk) disable iff (!chk_live) mnt_merge_d3 == chk_wr_merge);
 
-  // row contents seen by each read
+  // row contents seen by each read, against the shadow rows where the bind keeps them
   a_lkp_clean :
-  assert property (@(posedge clk) disable iff (!chk_live) chk_lkp_pipe[3] |-> clean_ok(
+  assert property (@(posedge clk) disable iff (!chk_live || !SHADOW) chk_lkp_pipe[3] |-> clean_ok(
       chk_lkp_expect_d3, lkp_slots, lkp_slot_err, lkp_slot_fix
   ));
 
   a_lkp_poison :
-  assert property (@(posedge clk) disable iff (!chk_live) chk_lkp_pipe[3] |-> poison_ok(
+  assert property (@(posedge clk) disable iff (!chk_live || !SHADOW) chk_lkp_pipe[3] |-> poison_ok(
       chk_lkp_expect_d3, lkp_slot_err, 1'b0, mnt_rraw
   ));
 
   a_mnt_clean :
-  assert property (@(posedge clk) disable iff (!chk_live) chk_rd_pipe[3] |-> clean_ok(
+  assert property (@(posedge clk) disable iff (!chk_live || !SHADOW) chk_rd_pipe[3] |-> clean_ok(
       chk_rd_expect_d3, mnt_rdata, mnt_rerr, mnt_rfix
   ));
 
   a_mnt_poison :
-  assert property (@(posedge clk) disable iff (!chk_live) chk_rd_pipe[3] |-> poison_ok(
+  assert property (@(posedge clk) disable iff (!chk_live || !SHADOW) chk_rd_pipe[3] |-> poison_ok(
       chk_rd_expect_d3, mnt_rerr, 1'b1, mnt_rraw
   ));
 
   a_merge_clean :
-  assert property (@(posedge clk) disable iff (!chk_live) chk_wr_merge |-> clean_ok(
+  assert property (@(posedge clk) disable iff (!chk_live || !SHADOW) chk_wr_merge |-> clean_ok(
       chk_wr_expect, mnt_rdata, mnt_rerr, mnt_rfix
   ));
 
   a_merge_poison :
-  assert property (@(posedge clk) disable iff (!chk_live) chk_wr_merge |-> poison_ok(
+  assert property (@(posedge clk) disable iff (!chk_live || !SHADOW) chk_wr_merge |-> poison_ok(
       chk_wr_expect, mnt_rerr, 1'b1, mnt_rraw
   ));
 

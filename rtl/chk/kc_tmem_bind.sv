@@ -1,9 +1,12 @@
+// shadow rows are kept for banks of the exact-match shape only, which the table-memory unit testbench also uses,
+// because every bank runs the same rtl and shadows of the 39 alpm and acl banks would multiply simulation time
 bind kc_tmem_bank kc_tmem_bank_chk #(
     .SLOT_W    (SLOT_W),
     .SLOTS     (SLOTS),
     .ROWS      (ROWS),
     .SUB_BANKS (SUB_BANKS),
-    .INIT_ROW_W(INIT_ROW_W)
+    .INIT_ROW_W(INIT_ROW_W),
+    .SHADOW    (SLOT_W == kc_pkg::EM_SLOT_W)
 ) u_tmem_bank_chk (
     .clk         (clk),
     .rst_n       (rst_n),

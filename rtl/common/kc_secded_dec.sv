@@ -11,37 +11,17 @@ module kc_secded_dec #(
 
   localparam int HamW = CHECK_W - 1;
   localparam int HamLast = DATA_W + HamW;
-
-  // same position map as kc_secded_enc
-  function automatic int data_position(input int index);
-    int position;
-    int seen;
-    position = 2;
-    seen = -1;
-    while (seen < index) begin
-      position++;
-      if ((position & (position - 1)) != 0) begin
-        seen++;
-      end
-    end
-    return position;
-  endfunction
-
-  function automatic logic [DATA_W-1:0][HamW-1:0] data_positions();
-    logic [DATA_W-1:0][HamW-1:0] positions;
-    for (int j = 0; j < DATA_W; j++) begin
-      positions[j] = HamW'(data_position(j));
-    end
-    return positions;
-  endfunction
-
-  localparam logic [DATA_W-1:0][HamW-1:0] DataPosition = data_positions();
   localparam logic [HamW-1:0] SyndromeLast = HamW'(HamLast);
 
-  logic [CW_W-1:0] recoded;
-  logic [HamW-1:0] syndrome;
-  logic            parity_odd;
-  logic            syndrome_in_range;
+  logic [  CW_W-1:0] recoded;
+  logic [  HamW-1:0] syndrome;
+  logic              parity_odd;
+  logic              syndrome_in_range;
+  // check-bit positions are never gathered
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ HamLast:0] flip_position;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DATA_W-1:0] flip;
 
   // syndrome from a re-encode of the received data
   kc_secded_enc #(
@@ -57,12 +37,21 @@ module kc_secded_dec #(
   assign parity_odd = recoded[CW_W-1] ^ codeword[CW_W-1] ^ (^syndrome);
   assign syndrome_in_range = (syndrome <= SyndromeLast);
 
-  // correct one data bit
-  always_comb begin
-    for (int j = 0; j < DATA_W; j++) begin
-      data[j] = codeword[j] ^ (parity_odd && (syndrome == DataPosition[j]));
+  // one-hot error position, gathered back to data order
+  // data bits fill the positions between powers of two, so each run 2^k+1 to 2^(k+1)-1 maps to one slice
+  assign flip_position = (HamLast + 1)'(parity_odd) << syndrome;
+
+  for (genvar k = 1; k < HamW; k++) begin : g_gather
+    localparam int First = (1 << k) - k - 1;
+    localparam int Run = (1 << k) - 1;
+    localparam int Len = (First + Run > DATA_W) ? DATA_W - First : Run;
+
+    if (First < DATA_W) begin : g_run
+      assign flip[First+:Len] = flip_position[(1<<k)+1+:Len];
     end
   end
+
+  assign data = codeword[DATA_W-1:0] ^ flip;
 
   // an odd word with a syndrome past the last position has three or more errors
   assign corrected = parity_odd && syndrome_in_range;
