@@ -10,11 +10,11 @@ module kc_tmem_acl
     input logic                  init_busy,
     input logic [INIT_ROW_W-1:0] init_row,
 
-    input  logic                         acl_tmem_lkp_valid [ACL_BANKS],
-    input  logic        [ACL_ROW_W-1:0]  acl_tmem_lkp_row   [ACL_BANKS],
-    output kc_acl_row_t                  tmem_acl_lkp_row_s9[ACL_BANKS],
-    output logic        [ACL_SLOTS-1:0]  tmem_acl_lkp_err_s9[ACL_BANKS],
-    output logic        [ACL_SLOTS-1:0]  tmem_acl_lkp_fix_s9[ACL_BANKS],
+    input  logic                        acl_tmem_lkp_valid [ACL_BANKS],
+    input  logic        [ACL_ROW_W-1:0] acl_tmem_lkp_row   [ACL_BANKS],
+    output kc_acl_row_t                 tmem_acl_lkp_row_s9[ACL_BANKS],
+    output logic        [ACL_SLOTS-1:0] tmem_acl_lkp_err_s9[ACL_BANKS],
+    output logic        [ACL_SLOTS-1:0] tmem_acl_lkp_fix_s9[ACL_BANKS],
 
     input  logic                           upd_tmem_acl_mnt_req   [ACL_BANKS],
     input  logic                           upd_tmem_acl_mnt_write [ACL_BANKS],
@@ -55,9 +55,9 @@ module kc_tmem_acl
   logic                              inj_offer;
   logic          [    ACL_BANKS-1:0] bank_mnt_stall;
 
-  logic          [   SlotCountW-1:0] src_fix_count    [EccSrcN];
-  logic          [   SlotCountW-1:0] src_err_count    [EccSrcN];
-  kc_ecc_event_t                     src_event        [EccSrcN];
+  logic          [   SlotCountW-1:0] src_fix_count  [EccSrcN];
+  logic          [   SlotCountW-1:0] src_err_count  [EccSrcN];
+  kc_ecc_event_t                     src_event      [EccSrcN];
   logic          [      EccSumW-1:0] lkp_fix_sum;
   logic          [      EccSumW-1:0] lkp_err_sum;
   logic                              src_fix_any;
@@ -210,10 +210,10 @@ module kc_tmem_acl
     end else begin
       ecc_fix_count <= (lkp_fix_sum > EccSumW'(EccCountMax)) ? EccCountMax : EccCountW'(lkp_fix_sum);
       ecc_err_count <= (lkp_err_sum > EccSumW'(EccCountMax)) ? EccCountMax : EccCountW'(lkp_err_sum);
-      ecc_fix_any   <= src_fix_any;
-      ecc_err_any   <= src_err_any;
-      ecc_event     <= src_pick;
-      mnt_stall     <= |bank_mnt_stall;
+      ecc_fix_any <= src_fix_any;
+      ecc_err_any <= src_err_any;
+      ecc_event <= src_pick;
+      mnt_stall <= |bank_mnt_stall;
     end
   end
 

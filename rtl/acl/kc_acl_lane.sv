@@ -1,0 +1,98 @@
+module kc_acl_lane
+  import kc_pkg::*;
+  import kc_acl_pkg::*;
+#(
+    localparam int LANE_BANKS = ACL_BANKS / ACL_LANES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      lane_active_s9,
+    input logic                      lane_parity_s9,
+    input logic [ACL_KEY_WIDE_W-1:0] lane_key_s9,
+    input logic                      lane_read_s9  [LANE_BANKS],
+    input logic [ACL_KEY_WIDE_W-1:0] lane_mask     [LANE_BANKS],
+
+    // the group decides the width, so the slot's own width flag is not compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kc_acl_row_t lane_row_s9[LANE_BANKS],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ACL_SLOTS-1:0] lane_err_s9[LANE_BANKS],
+
+    output logic        lane_err_s10,
+    output kc_acl_res_t lane_res_s11
+);
+
+  localparam int PairN = LANE_BANKS * ACL_SLOTS / 2;
+
+  kc_acl_res_t lane_leaf_c10   [LANE_BANKS] [ACL_SLOTS];
+  kc_acl_res_t lane_pair_c10   [     PairN];
+  logic        lane_err_c10;
+  logic        lane_active_s10;
+  kc_acl_res_t lane_pair_s10   [     PairN];
+  kc_acl_res_t lane_best_c11;
+
+  function automatic kc_acl_res_t pick(input kc_acl_res_t first, input kc_acl_res_t second);
+    if (acl_rank(
+            first.hit, first.priority_value, first.rule_id
+        ) >= acl_rank(
+            second.hit, second.priority_value, second.rule_id
+        )) begin
+      return first;
+    end
+    return second;
+  endfunction
+
+  // slot compare
+  // the rank of a slot pair does not depend on the key, so the first pick settles beside the compare
+  always_comb begin
+    lane_err_c10 = 1'b0;
+    for (int k = 0; k < LANE_BANKS; k++) begin
+      for (int s = 0; s < ACL_SLOTS; s++) begin
+        lane_leaf_c10[k][s].hit = lane_active_s9 && lane_read_s9[k] && !lane_err_s9[k][s]
+            && entry_visible(lane_row_s9[k][s].state, lane_row_s9[k][s].tag, lane_parity_s9) &&
+            (lane_row_s9[k][s].value == (lane_key_s9 & lane_mask[k]));
+        lane_leaf_c10[k][s].err = 1'b0;
+        lane_leaf_c10[k][s].overflow = 1'b0;
+        lane_leaf_c10[k][s].action = lane_row_s9[k][s].action;
+        lane_leaf_c10[k][s].priority_value = lane_row_s9[k][s].priority_value;
+        lane_leaf_c10[k][s].rule_id = lane_row_s9[k][s].rule_id;
+      end
+      lane_err_c10 = lane_err_c10 || (lane_active_s9 && lane_read_s9[k] && (lane_err_s9[k] != '0));
+    end
+    for (int p = 0; p < PairN; p++) begin
+      lane_pair_c10[p] = pick(lane_leaf_c10[p/2][2*(p%2)], lane_leaf_c10[p/2][2*(p%2)+1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_active_s10 <= 1'b0;
+      lane_err_s10    <= 1'b0;
+    end else begin
+      lane_active_s10 <= lane_active_s9;
+      lane_err_s10    <= lane_err_c10;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_active_s9) begin
+      lane_pair_s10 <= lane_pair_c10;
+    end
+  end
+
+  // best of the two rows, lower bank and slot on a full tie
+  always_comb begin
+    lane_best_c11 =
+        pick(pick(lane_pair_s10[0], lane_pair_s10[1]), pick(lane_pair_s10[2], lane_pair_s10[3]));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_res_s11 <= '0;
+    end else if (lane_active_s10 || lane_res_s11.hit) begin
+      lane_res_s11 <= (lane_active_s10 && lane_best_c11.hit) ? lane_best_c11 : '0;
+    end
+  end
+
+endmodule
