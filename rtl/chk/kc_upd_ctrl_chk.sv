@@ -1,11 +1,14 @@
 module kc_upd_ctrl_chk
   import kc_pkg::*;
+  import kc_upd_cmd_pkg::*;
 #(
     parameter int LOG_DEPTH = TXN_LOG_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
     input logic tmem_all_init_done,
+    input logic lpm_present,
+    input logic acl_present,
 
     input logic                   cmd_upd_valid,
     input logic                   cmd_upd_ready,
@@ -29,28 +32,46 @@ module kc_upd_ctrl_chk
     input logic upd_stash_settle,
     input logic upd_stash_abort,
 
+    input logic                                             ctrl_lpm_start,
+    input logic                                             ctrl_acl_start,
+    input kc_cmd_hdr_t                                      ctrl_all_hdr,
+    input logic        [CMD_BEATS_MAX-1:0][AXIS_DATA_W-1:0] ctrl_all_beats,
+    input logic        [  LOG_SPACE_W-1:0]                  ctrl_all_log_space,
+    input logic                                             lpm_ctrl_log_valid,
+    input logic                                             acl_ctrl_log_valid,
+    input logic                                             ctrl_lpm_settle_valid,
+    input logic                                             ctrl_acl_settle_valid,
+    input logic                                             ctrl_all_txn_settle,
+    input logic                                             ctrl_all_txn_abort,
+
+    input logic               upd_host_busy,
+    input logic               upd_host_txn_open,
     input logic [RCODE_N-1:0] upd_host_receipt_code,
     input logic               upd_host_commit,
     input logic               upd_host_abort,
 
     input logic                           ctrl_idle,
-    input logic                           ctrl_exec,
-    input logic                           ctrl_apply,
-    input logic                           ctrl_commit,
-    input logic                           ctrl_drain,
-    input logic                           ctrl_settle,
-    input logic                           ctrl_discard,
     input logic                           ctrl_note,
+    input logic                           ctrl_run,
+    input logic                           ctrl_commit,
+    input logic                           ctrl_abort,
+    input logic                           ctrl_wait,
+    input logic                           ctrl_apply,
+    input logic                           ctrl_engine,
+    input logic                           cmd_head,
+    input logic                           cmd_hold,
+    input logic                           cmd_discard,
     input logic                           rehash_idle,
     input logic                           rehash_done,
-    input logic                           ctrl_txn_open,
+    input logic                           txn_changed,
+    input logic                           txn_failed,
+    input logic                           result_change,
     input logic                           ctrl_em_start,
-    input logic                           ctrl_settle_done,
+    input logic                           em_ctrl_log_valid,
     input logic                           em_ctrl_settle_idle,
     input logic [$clog2(LOG_DEPTH+1)-1:0] log_count
 );
 
-  logic head_take;
   logic rcpt_take;
   logic rcpt_cmd_take;
   logic mnt_req_any;
@@ -64,7 +85,6 @@ module kc_upd_ctrl_chk
   kc_rcpt_hdr_t rcpt_hdr;
   logic reset_active;
 
-  assign head_take = cmd_upd_valid && cmd_upd_ready && ctrl_idle;
   assign rcpt_take = upd_rcpt_valid && upd_rcpt_ready;
   assign rcpt_cmd_take = rcpt_take && !ctrl_note;
   assign rcpt_hdr = kc_rcpt_hdr_t'(upd_rcpt_data);
@@ -80,15 +100,15 @@ module kc_upd_ctrl_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcpt_owed_q <= 1'b0;
-    end else if (head_take || rcpt_cmd_take) begin
-      rcpt_owed_q <= head_take;
+    end else if (cmd_head || rcpt_cmd_take) begin
+      rcpt_owed_q <= cmd_head;
     end
   end
 
   assign cmd_hdr_in = kc_cmd_hdr_t'(cmd_upd_data);
 
   always_ff @(posedge clk) begin
-    if (head_take) begin
+    if (cmd_head) begin
       cmd_opcode_q <= cmd_hdr_in.opcode;
       cmd_cookie_q <= cmd_hdr_in.cookie;
     end
@@ -122,12 +142,21 @@ module kc_upd_ctrl_chk
       ((rcpt_hdr.code == RC_OK) || (rcpt_hdr.code == RC_TABLE_FULL)));
   a_rcpt_code :
   assert property (upd_rcpt_valid |-> rcpt_hdr.code <= RC_BAD_COMMAND);
+  a_rcpt_aborted :
+  assert property (upd_rcpt_valid && (rcpt_hdr.code == RC_ABORTED) |->
+      !ctrl_note && (rcpt_hdr.opcode == OP_COMMIT));
+  a_rcpt_closed :
+  assert property (upd_rcpt_valid && !ctrl_note && (rcpt_hdr.code != RC_BAD_COMMAND) &&
+      ((rcpt_hdr.opcode == OP_COMMIT) || (rcpt_hdr.opcode == OP_ABORT)) |-> !upd_host_txn_open);
+  a_rcpt_opened :
+  assert property (upd_rcpt_valid && !ctrl_note && (rcpt_hdr.code == RC_OK) &&
+      (rcpt_hdr.opcode == OP_BEGIN) |-> upd_host_txn_open);
 
   // one receipt per command, in order
   a_rcpt_owed :
   assert property (rcpt_cmd_take |-> rcpt_owed_q);
   a_head_after_rcpt :
-  assert property (head_take |-> !rcpt_owed_q);
+  assert property (cmd_head |-> !rcpt_owed_q);
   a_code_onehot :
   assert property ($onehot0(upd_host_receipt_code));
   a_code_event :
@@ -138,72 +167,112 @@ module kc_upd_ctrl_chk
   // command intake
   a_no_take_in_init :
   assert property (!tmem_all_init_done |-> !cmd_upd_ready);
-  a_no_take_in_txn :
-  assert property ((ctrl_exec || ctrl_apply || ctrl_commit || ctrl_drain ||
-                                       ctrl_settle) |-> !cmd_upd_ready);
+  a_no_take_in_run :
+  assert property (ctrl_run |-> !cmd_upd_ready);
+  a_hold_stable :
+  assert property (cmd_hold && $past(
+      cmd_hold
+  ) |-> $stable(
+      ctrl_all_hdr
+  ) && $stable(
+      ctrl_all_beats
+  ));
+  a_busy :
+  assert property ((ctrl_run || cmd_hold || cmd_discard) |-> upd_host_busy);
 
-  // epoch moves by one and only at commit
+  // engines start from a held command, and only when present
+  a_lpm_start :
+  assert property (ctrl_lpm_start |-> lpm_present && cmd_hold && ctrl_engine);
+  a_acl_start :
+  assert property (ctrl_acl_start |-> acl_present && cmd_hold && ctrl_engine);
+  a_log_space_stable :
+  assert property (ctrl_run && $past(ctrl_run) |-> $stable(ctrl_all_log_space));
+  a_one_start :
+  assert property ($onehot0({ctrl_em_start, ctrl_lpm_start, ctrl_acl_start}));
+  a_log_in_command :
+  assert property ((em_ctrl_log_valid || lpm_ctrl_log_valid || acl_ctrl_log_valid) |->
+      ctrl_apply || ctrl_engine);
+  a_lpm_settle_present :
+  assert property (ctrl_lpm_settle_valid |-> lpm_present && ctrl_wait);
+  a_acl_settle_present :
+  assert property (ctrl_acl_settle_valid |-> acl_present && ctrl_wait);
+
+  // epoch moves by one and only at a commit of a changed transaction
   a_epoch_hold :
   assert property (!ctrl_commit |=> $stable(upd_all_epoch));
   a_epoch_step :
   assert property (ctrl_commit |=> upd_all_epoch == $past(upd_all_epoch) + 1'b1);
   a_commit_changed :
-  assert property (ctrl_commit |-> ctrl_txn_open && $past(ctrl_apply));
+  assert property (ctrl_commit |->
+      upd_host_txn_open ? (txn_changed && !txn_failed) : result_change);
   a_commit_event :
   assert property (ctrl_commit |=> upd_host_commit);
   a_commit_event_only :
   assert property (!ctrl_commit |=> !upd_host_commit);
+  a_abort_open :
+  assert property (ctrl_abort |-> upd_host_txn_open);
+  a_abort_event :
+  assert property (ctrl_abort |=> upd_host_abort);
+  a_abort_event_only :
+  assert property (!ctrl_abort |=> !upd_host_abort);
 
-  // drain and settle
+  // drain, then the flop arrays settle with the row walk
   a_drain_length :
-  assert property (ctrl_commit |=> ctrl_drain [* LOOKUP_LATENCY] ##1 ctrl_settle);
+  assert property (ctrl_commit |=> (!upd_stash_settle) [* LOOKUP_LATENCY] ##1 upd_stash_settle);
   a_drain_quiet :
-  assert property (ctrl_drain |-> !mnt_req_any && !upd_stash_we && !upd_stash_settle);
-  a_settle_stash_once :
-  assert property (upd_stash_settle |-> ctrl_settle && $past(ctrl_drain));
-  a_settle_no_stash_write :
-  assert property ((ctrl_settle || upd_stash_settle) |-> !upd_stash_we);
+  assert property (ctrl_commit |=>
+      (!mnt_req_any && !upd_stash_we && !upd_stash_settle) [* LOOKUP_LATENCY]);
+  a_settle_once :
+  assert property (upd_stash_settle |-> ctrl_wait && !upd_host_txn_open);
+  a_abort_once :
+  assert property (upd_stash_abort |-> ctrl_wait && $past(ctrl_abort));
+  a_flops_follow_stash :
+  assert property ((ctrl_all_txn_settle == upd_stash_settle) &&
+                   (ctrl_all_txn_abort == upd_stash_abort));
+  a_walk_no_stash_write :
+  assert property (ctrl_wait |-> !upd_stash_we);
   a_settle_before_next :
-  assert property (head_take |-> (log_count == '0) && em_ctrl_settle_idle);
+  assert property (cmd_head |-> em_ctrl_settle_idle && (upd_host_txn_open || (log_count == '0)));
   a_start_after_settle :
-  assert property (ctrl_em_start |-> (log_count == '0) && em_ctrl_settle_idle);
-  a_settle_done_clears :
-  assert property (ctrl_settle_done |=> log_count == '0);
-  a_log_bound :
-  assert property (log_count <= ($bits(log_count))'(LOG_DEPTH));
+  assert property (ctrl_em_start |-> em_ctrl_settle_idle);
+  a_closed_log_empty :
+  assert property (ctrl_idle && !upd_host_txn_open |-> log_count == '0);
 
   // seeds follow the host write rule
   a_seed_a_rule :
   assert property (!$stable(
       upd_all_seed_a
   ) |-> $past(
-      rehash_done || (ctrl_idle && (upd_host_em_count == '0) && !upd_em_rehash_active)
+      rehash_done || (ctrl_idle && !upd_host_txn_open && (upd_host_em_count == '0) &&
+                      !upd_em_rehash_active)
   ));
   a_seed_b_rule :
   assert property (!$stable(
       upd_all_seed_b
   ) |-> $past(
-      rehash_done || (ctrl_idle && (upd_host_em_count == '0) && !upd_em_rehash_active)
+      rehash_done || (ctrl_idle && !upd_host_txn_open && (upd_host_em_count == '0) &&
+                      !upd_em_rehash_active)
   ));
 
-  // background rehash only between commands
+  // background rehash only between commands and outside transactions
   a_rehash_between :
-  assert property (!rehash_idle |->
-      !(ctrl_exec || ctrl_apply || ctrl_commit || ctrl_drain || ctrl_settle || ctrl_em_start));
+  assert property (!rehash_idle |-> !(ctrl_run || ctrl_em_start || upd_host_txn_open));
   a_start_after_row :
   assert property (ctrl_em_start |-> $past(rehash_idle));
-
-  // not built yet
-  a_no_abort :
-  assert property (!upd_stash_abort && !upd_host_abort);
 
   c_rcpt_stall :
   cover property (upd_rcpt_valid && !upd_rcpt_ready);
   c_rcpt_no_room :
-  cover property (ctrl_settle_done ##1 (rcpt_fifo_space == '0));
+  cover property (ctrl_wait ##1 (rcpt_fifo_space == '0));
   c_note :
   cover property (ctrl_note && upd_rcpt_valid && upd_rcpt_ready);
   c_discard :
-  cover property (ctrl_discard && cmd_upd_valid && cmd_upd_ready && !cmd_upd_last);
+  cover property (cmd_discard && cmd_upd_valid && cmd_upd_ready && !cmd_upd_last);
+  c_txn_commit :
+  cover property (ctrl_commit && upd_host_txn_open);
+  c_txn_abort :
+  cover property (ctrl_abort && !txn_failed);
+  c_txn_aborted_commit :
+  cover property (ctrl_abort && txn_failed);
 
 endmodule

@@ -90,10 +90,11 @@ module kc_upd_em_chk
       bank_chain_write_ok[b]  = 1'b1;
       for (int s = 0; s < EM_SLOTS; s++) begin
         if (upd_tmem_em_mnt_wmask[b][s]) begin
-          // a compaction carries one valid entry along with the new copy
+          // a compaction carries one valid entry along with the new copy, and a delete of the
+          // transaction's own pending-add empties its slot
           if (!(((upd_tmem_em_mnt_wdata[b][s].state inside {ST_PEND_ADD, ST_PEND_DEL}) &&
                  (upd_tmem_em_mnt_wdata[b][s].tag == !ctrl_em_parity)) ||
-                (upd_tmem_em_mnt_wdata[b][s].state == ST_VALID))) begin
+                (upd_tmem_em_mnt_wdata[b][s].state inside {ST_VALID, ST_EMPTY}))) begin
             bank_cmd_write_ok[b] = 1'b0;
           end
           if (!((upd_tmem_em_mnt_wdata[b][s].state inside {ST_VALID, ST_EMPTY}) ||
@@ -233,8 +234,12 @@ module kc_upd_em_chk
   assert property (upd_stash_we |-> em_apply || em_chain);
   a_stash_pending :
   assert property (upd_stash_we && em_apply |->
-      (upd_stash_entry.state inside {ST_PEND_ADD, ST_PEND_DEL}) &&
-      (upd_stash_entry.tag == !ctrl_em_parity) && !upd_stash_entry.move_copy);
+      (((upd_stash_entry.state inside {ST_PEND_ADD, ST_PEND_DEL}) &&
+        (upd_stash_entry.tag == !ctrl_em_parity)) || (upd_stash_entry.state == ST_EMPTY)) &&
+      !upd_stash_entry.move_copy);
+  a_stash_empty_own :
+  assert property (upd_stash_we && em_apply && (upd_stash_entry.state == ST_EMPTY) |->
+      (stash_old.state == ST_PEND_ADD) && (stash_old.tag == !ctrl_em_parity));
   a_stash_overflow_only :
   assert property (upd_stash_we && (upd_stash_entry.state == ST_PEND_ADD) |->
       upd_stash_idx < STASH_IDX_W'(STASH_OVERFLOW_N));
@@ -245,7 +250,9 @@ module kc_upd_em_chk
       (upd_stash_entry.result == stash_old.result) && (upd_stash_entry.key == stash_old.key));
   a_stash_add_free :
   assert property (upd_stash_we && (upd_stash_entry.state == ST_PEND_ADD) |->
-      stash_old.state == ST_EMPTY);
+      (stash_old.state == ST_EMPTY) ||
+      ((stash_old.state == ST_PEND_ADD) && (stash_old.tag == !ctrl_em_parity) &&
+       (stash_old.wide == upd_stash_entry.wide) && (stash_old.key == upd_stash_entry.key)));
   // chain stash writes are move copies in the reserve, or their release
   a_stash_copy :
   assert property (upd_stash_we && em_chain |->
@@ -270,6 +277,11 @@ module kc_upd_em_chk
   cover property (upd_stash_we && (upd_stash_entry.state == ST_PEND_ADD));
   c_stash_del :
   cover property (upd_stash_we && (upd_stash_entry.state == ST_PEND_DEL));
+  c_stash_rewrite :
+  cover property (upd_stash_we && em_apply && (upd_stash_entry.state == ST_PEND_ADD) &&
+                  (stash_old.state == ST_PEND_ADD));
+  c_stash_empty_own :
+  cover property (upd_stash_we && em_apply && (upd_stash_entry.state == ST_EMPTY));
   c_chain :
   cover property (em_chain && upd_stash_we && (upd_stash_entry.state == ST_VALID));
   c_chain_to_plan :

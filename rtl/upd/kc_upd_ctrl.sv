@@ -1,11 +1,14 @@
 module kc_upd_ctrl
   import kc_pkg::*;
+  import kc_upd_cmd_pkg::*;
 #(
     parameter int LOG_DEPTH = TXN_LOG_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
     input logic tmem_all_init_done,
+    input logic lpm_present,
+    input logic acl_present,
 
     input  logic                   cmd_upd_valid,
     output logic                   cmd_upd_ready,
@@ -54,6 +57,34 @@ module kc_upd_ctrl
     output kc_em_hit_loc_t upd_hitmem_clr_loc,
     output logic           upd_hitmem_clr_wide,
 
+    output logic                                             ctrl_lpm_start,
+    output logic                                             ctrl_acl_start,
+    output kc_cmd_hdr_t                                      ctrl_all_hdr,
+    output logic        [CMD_BEATS_MAX-1:0][AXIS_DATA_W-1:0] ctrl_all_beats,
+    output logic                                             ctrl_all_parity,
+    output logic        [  LOG_SPACE_W-1:0]                  ctrl_all_log_space,
+    input  logic                                             lpm_ctrl_done,
+    input  kc_rcode_e                                        lpm_ctrl_code,
+    input  logic                                             lpm_ctrl_change,
+    input  logic                                             lpm_ctrl_log_valid,
+    input  kc_txn_row_t                                      lpm_ctrl_log_row,
+    input  logic                                             acl_ctrl_done,
+    input  kc_rcode_e                                        acl_ctrl_code,
+    input  logic                                             acl_ctrl_change,
+    input  logic                                             acl_ctrl_log_valid,
+    input  kc_txn_row_t                                      acl_ctrl_log_row,
+
+    output logic        ctrl_lpm_settle_valid,
+    output logic        ctrl_acl_settle_valid,
+    output logic        ctrl_all_settle_abort,
+    output kc_txn_row_t ctrl_all_settle_row,
+    input  logic        lpm_ctrl_settle_ready,
+    input  logic        lpm_ctrl_settle_idle,
+    input  logic        acl_ctrl_settle_ready,
+    input  logic        acl_ctrl_settle_idle,
+    output logic        ctrl_all_txn_settle,
+    output logic        ctrl_all_txn_abort,
+
     output logic               upd_host_busy,
     output logic               upd_host_rehash_paused,
     output logic               upd_host_txn_open,
@@ -64,280 +95,249 @@ module kc_upd_ctrl
     output logic               upd_host_abort
 );
 
-  localparam int LOG_IDX_W = (LOG_DEPTH > 1) ? $clog2(LOG_DEPTH) : 1;
-  localparam int LOG_CNT_W = $clog2(LOG_DEPTH + 1);
-  localparam int LOG_SUM_W = LOG_CNT_W + 1;
-  localparam int LOG_BANK_W = 5;
-  localparam int LOG_ROW_W = 13;
-  localparam int PLAN_ROWS_W = $clog2(EM_CAND + 1);
-  localparam int DRAIN_W = $clog2(LOOKUP_LATENCY);
-  localparam int BEAT_W = 2;
-  localparam int EM_COUNT_W = 16;
-  localparam int NARROW_PAD_W = AXIS_DATA_W - (EM_KEY_NARROW_W - AXIS_DATA_W);
-  localparam int WIDE_TAIL_W = EM_KEY_WIDE_W - 2 * AXIS_DATA_W;
-
   typedef enum logic [3:0] {
-    ST_HEAD,
-    ST_KEY,
-    ST_EXEC,
-    ST_APPLY,
-    ST_COMMIT,
-    ST_DRAIN,
-    ST_SETTLE,
-    ST_RCPT,
-    ST_DISCARD,
+    ST_IDLE,
     ST_YIELD,
-    ST_NOTE
+    ST_NOTE,
+    ST_EM_PLAN,
+    ST_EM_APPLY,
+    ST_ENGINE,
+    ST_CLOSE,
+    ST_COMMIT,
+    ST_ABORT,
+    ST_WAIT,
+    ST_RCPT
   } kc_upd_state_e;
 
-  kc_upd_state_e state_q;
-  kc_upd_state_e state_d;
+  kc_upd_state_e                        state_q;
+  kc_upd_state_e                        state_d;
 
-  // command assembly
-  logic beat_take;
-  logic head_em;
-  logic head_rehash;
-  logic cmd_rehash;
-  logic head_wide;
-  logic [BEAT_W-1:0] beat_last_idx;
-  logic key_pad_bad;
-  logic key_beat_final;
-  logic cmd_good;
-  logic cmd_bad;
-  logic cmd_resync;
+  // command unit
+  logic                                 cmd_ctrl_idle;
+  logic                                 cmd_ctrl_head;
+  logic                                 cmd_ctrl_valid;
+  logic                                 cmd_ctrl_bad;
+  kc_upd_cmd_kind_e                     cmd_ctrl_kind;
+  kc_cmd_hdr_t                          cmd_all_hdr;
+  logic             [EM_KEY_WIDE_W-1:0] cmd_em_key;
+  logic                                 cmd_accept;
+  logic                                 cmd_release;
 
-  kc_cmd_hdr_t cmd_hdr_q;
-  kc_cmd_hdr_t cmd_hdr_in;
-  logic [BEAT_W-1:0] beat_idx_q;
-  logic [EM_KEY_WIDE_W-1:0] cmd_key_q;
-  logic resync_q;
-  logic em_start_q;
-  logic yield_em_q;
-  logic yield_rehash_q;
-  logic yield_go;
-  logic note_from_yield_q;
+  // dispatch
+  logic                                 idle;
+  logic                                 yield_go;
+  logic                                 go_em;
+  logic                                 go_engine;
+  logic                                 go_commit;
+  logic                                 go_abort;
+  logic                                 go_close;
+  logic                                 go_begin;
+  logic                                 go_rehash;
+  kc_rcode_e                            go_code;
+  logic                                 em_start_q;
+  logic                                 lpm_start_q;
+  logic                                 acl_start_q;
+  logic                                 note_from_yield_q;
 
-  // plan and transaction
-  logic [LOG_SUM_W-1:0] log_need;
-  logic plan_too_large;
-  logic plan_apply;
-  logic plan_cancel;
-  kc_rcode_e rcpt_code_q;
-  logic count_inc_q;
-  logic count_dec_q;
-  logic txn_open_q;
-  logic [DRAIN_W-1:0] drain_q;
-  logic drain_done;
-  logic settle_done;
+  // command outcome
+  kc_rcode_e                            rcpt_code_q;
+  logic                                 result_change_q;
+  logic                                 result_inc_q;
+  logic                                 result_dec_q;
+  logic                                 engine_done;
+  kc_rcode_e                            engine_code;
+  logic                                 engine_change;
+  logic                                 plan_apply;
+  logic                                 plan_cancel;
 
-  // committed state
-  logic [EPOCH_W-1:0] epoch_q;
-  logic [EM_COUNT_W-1:0] em_count_q;
-  logic [SEED_W-1:0] seed_a_q;
-  logic [SEED_W-1:0] seed_b_q;
-  logic seed_write_ok;
+  // transaction unit
+  logic                                 txn_ctrl_open;
+  logic                                 txn_ctrl_failed;
+  logic                                 txn_ctrl_changed;
+  logic                                 txn_ctrl_done;
+  logic                                 txn_rehash_resume;
+  logic                                 txn_result;
+  logic                                 txn_result_fail;
+  logic             [      EPOCH_W-1:0] epoch;
+  logic             [             15:0] em_count;
+  logic             [  LOG_SPACE_W-1:0] log_space;
+  logic             [  LOG_SPACE_W-1:0] log_space_q;
+  logic                                 settle_abort;
+  kc_txn_row_t                          settle_row;
+  logic                                 settle_em;
+  logic                                 txn_settle;
+  logic                                 txn_abort;
 
-  // row log
-  kc_txn_row_t log_rows_q[LOG_DEPTH];
-  logic [LOG_CNT_W-1:0] log_count_q;
-  logic [LOG_CNT_W-1:0] log_rd_ptr_q;
-  kc_txn_row_t log_wr_row;
-  logic settle_valid_q;
-  kc_txn_row_t settle_row_q;
-  logic settle_stash_q;
-  logic settle_em;
-  logic settle_ready;
+  // committed seeds
+  logic             [       SEED_W-1:0] seed_a_q;
+  logic             [       SEED_W-1:0] seed_b_q;
+  logic                                 seed_write_ok;
 
   // em engine
-  logic em_ctrl_plan_valid;
-  kc_rcode_e em_ctrl_plan_code;
-  logic em_ctrl_plan_change;
-  logic [PLAN_ROWS_W-1:0] em_ctrl_plan_rows;
-  logic em_ctrl_plan_count_inc;
-  logic em_ctrl_plan_count_dec;
-  logic em_ctrl_log_valid;
-  logic [EM_BANK_IDX_W-1:0] em_ctrl_log_bank;
-  logic [EM_ROW_W-1:0] em_ctrl_log_row;
-  logic em_ctrl_apply_done;
-  logic em_ctrl_settle_ready;
-  logic em_ctrl_settle_idle;
+  logic                                 em_ctrl_plan_valid;
+  kc_rcode_e                            em_ctrl_plan_code;
+  logic                                 em_ctrl_plan_change;
+  logic                                 em_ctrl_plan_count_inc;
+  logic                                 em_ctrl_plan_count_dec;
+  logic                                 em_ctrl_log_valid;
+  logic             [EM_BANK_IDX_W-1:0] em_ctrl_log_bank;
+  logic             [     EM_ROW_W-1:0] em_ctrl_log_row;
+  logic                                 em_ctrl_apply_done;
+  logic                                 em_ctrl_settle_ready;
+  logic                                 em_ctrl_settle_idle;
 
   // background rehash
-  logic rehash_start;
-  logic rehash_resume;
-  logic rehash_idle;
-  logic rehash_notice;
-  kc_rcode_e rehash_notice_code;
-  logic [15:0] rehash_notice_info;
-  logic rehash_done;
-  logic rehash_paused;
-  logic [15:0] rehash_cookie_q;
+  logic                                 rehash_start;
+  logic                                 rehash_idle;
+  logic                                 rehash_notice;
+  kc_rcode_e                            rehash_notice_code;
+  logic             [             15:0] rehash_notice_info;
+  logic                                 rehash_done;
+  logic                                 rehash_paused;
+  logic             [             15:0] rehash_cookie_q;
 
   // maintenance ports of the command and of the rehash
-  logic em_tmem_mnt_req[EM_BANKS];
-  logic em_tmem_mnt_write[EM_BANKS];
-  logic [EM_ROW_W-1:0] em_tmem_mnt_row[EM_BANKS];
-  logic [EM_SLOTS-1:0] em_tmem_mnt_wmask[EM_BANKS];
-  kc_em_row_t em_tmem_mnt_wdata[EM_BANKS];
-  logic tmem_em_mnt_gnt[EM_BANKS];
-  logic tmem_em_mnt_rvalid[EM_BANKS];
-  logic tmem_em_mnt_wdone[EM_BANKS];
-  logic rehash_tmem_mnt_req[EM_BANKS];
-  logic rehash_tmem_mnt_write[EM_BANKS];
-  logic [EM_ROW_W-1:0] rehash_tmem_mnt_row[EM_BANKS];
-  logic [EM_SLOTS-1:0] rehash_tmem_mnt_wmask[EM_BANKS];
-  kc_em_row_t rehash_tmem_mnt_wdata[EM_BANKS];
-  logic em_hitmem_clr_valid;
-  kc_em_hit_loc_t em_hitmem_clr_loc;
-  logic em_hitmem_clr_wide;
-  logic rehash_hitmem_clr_valid;
-  kc_em_hit_loc_t rehash_hitmem_clr_loc;
-  logic rehash_hitmem_clr_wide;
+  logic                                 em_tmem_mnt_req         [EM_BANKS];
+  logic                                 em_tmem_mnt_write       [EM_BANKS];
+  logic             [     EM_ROW_W-1:0] em_tmem_mnt_row         [EM_BANKS];
+  logic             [     EM_SLOTS-1:0] em_tmem_mnt_wmask       [EM_BANKS];
+  kc_em_row_t                           em_tmem_mnt_wdata       [EM_BANKS];
+  logic                                 tmem_em_mnt_gnt         [EM_BANKS];
+  logic                                 tmem_em_mnt_rvalid      [EM_BANKS];
+  logic                                 tmem_em_mnt_wdone       [EM_BANKS];
+  logic                                 rehash_tmem_mnt_req     [EM_BANKS];
+  logic                                 rehash_tmem_mnt_write   [EM_BANKS];
+  logic             [     EM_ROW_W-1:0] rehash_tmem_mnt_row     [EM_BANKS];
+  logic             [     EM_SLOTS-1:0] rehash_tmem_mnt_wmask   [EM_BANKS];
+  kc_em_row_t                           rehash_tmem_mnt_wdata   [EM_BANKS];
+  logic                                 em_hitmem_clr_valid;
+  kc_em_hit_loc_t                       em_hitmem_clr_loc;
+  logic                                 em_hitmem_clr_wide;
+  logic                                 rehash_hitmem_clr_valid;
+  kc_em_hit_loc_t                       rehash_hitmem_clr_loc;
+  logic                                 rehash_hitmem_clr_wide;
 
   // receipt
-  logic rcpt_valid_q;
-  logic rcpt_take;
-  kc_rcpt_hdr_t rcpt_hdr;
+  logic                                 rcpt_valid_q;
+  logic                                 rcpt_take;
+  kc_rcpt_hdr_t                         rcpt_hdr;
 
   // events
-  logic command_evt_q;
-  logic [RCODE_N-1:0] receipt_evt_q;
-  logic commit_evt_q;
+  logic                                 command_evt_q;
+  logic             [      RCODE_N-1:0] receipt_evt_q;
+  logic                                 commit_evt_q;
+  logic                                 abort_evt_q;
 
-  // beat decode
-  assign cmd_upd_ready = tmem_all_init_done &&
-      (((state_q == ST_HEAD) && !rehash_notice) || (state_q == ST_KEY) || (state_q == ST_DISCARD));
-  assign beat_take = cmd_upd_valid && cmd_upd_ready;
-  assign cmd_hdr_in = kc_cmd_hdr_t'(cmd_upd_data);
+  assign idle = (state_q == ST_IDLE) && cmd_ctrl_idle;
+  assign cmd_accept = (state_q == ST_IDLE) && !rehash_notice;
+  assign cmd_release = (state_q == ST_RCPT) && rcpt_take;
+  assign rcpt_take = rcpt_valid_q && upd_rcpt_ready;
 
-  assign head_em = (cmd_hdr_in.opcode == OP_EM_INSERT) || (cmd_hdr_in.opcode == OP_EM_DELETE);
-  assign head_rehash = (cmd_hdr_in.opcode == OP_REHASH);
-  assign head_wide = cmd_hdr_q.flags[FLAG_EM_WIDE];
-  assign beat_last_idx = head_wide ? BEAT_W'(3) : BEAT_W'(2);
-  assign key_beat_final = (beat_idx_q == beat_last_idx);
-  assign key_pad_bad = head_wide ? (|cmd_upd_data[AXIS_DATA_W-1:WIDE_TAIL_W]) :
-      (|cmd_upd_data[AXIS_DATA_W-1:AXIS_DATA_W-NARROW_PAD_W]);
+  kc_upd_cmd u_cmd (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tmem_all_init_done(tmem_all_init_done),
+      .lpm_present       (lpm_present),
+      .acl_present       (acl_present),
+      .cmd_upd_valid     (cmd_upd_valid),
+      .cmd_upd_ready     (cmd_upd_ready),
+      .cmd_upd_data      (cmd_upd_data),
+      .cmd_upd_last      (cmd_upd_last),
+      .ctrl_cmd_accept   (cmd_accept),
+      .ctrl_cmd_release  (cmd_release),
+      .cmd_ctrl_idle     (cmd_ctrl_idle),
+      .cmd_ctrl_head     (cmd_ctrl_head),
+      .cmd_ctrl_valid    (cmd_ctrl_valid),
+      .cmd_ctrl_bad      (cmd_ctrl_bad),
+      .cmd_ctrl_kind     (cmd_ctrl_kind),
+      .cmd_all_hdr       (cmd_all_hdr),
+      .cmd_all_beats     (ctrl_all_beats),
+      .cmd_em_key        (cmd_em_key)
+  );
 
+  // a command starts only at a row boundary of the rehash, after any notice it has raised
+  assign yield_go = (state_q == ST_YIELD) && rehash_idle && !rehash_notice;
+
+  // dispatch of a whole command
   always_comb begin
-    cmd_good   = 1'b0;
-    cmd_bad    = 1'b0;
-    cmd_resync = 1'b0;
-    cmd_rehash = 1'b0;
-    if (beat_take && (state_q == ST_HEAD) && head_rehash) begin
-      cmd_rehash = cmd_upd_last;
-      cmd_bad    = !cmd_upd_last;
-      cmd_resync = !cmd_upd_last;
-    end else if (beat_take && (state_q == ST_HEAD)) begin
-      if (!head_em || cmd_upd_last) begin
-        cmd_bad    = 1'b1;
-        cmd_resync = !cmd_upd_last;
-      end
-    end else if (beat_take && (state_q == ST_KEY)) begin
-      if (key_beat_final) begin
-        cmd_good   = cmd_upd_last && !key_pad_bad;
-        cmd_bad    = !cmd_good;
-        cmd_resync = !cmd_upd_last;
-      end else begin
-        cmd_bad = cmd_upd_last;
-      end
+    go_em     = 1'b0;
+    go_engine = 1'b0;
+    go_commit = 1'b0;
+    go_abort  = 1'b0;
+    go_close  = 1'b0;
+    go_begin  = 1'b0;
+    go_rehash = 1'b0;
+    go_code   = RC_OK;
+    if (cmd_ctrl_bad) begin
+      go_code = RC_BAD_COMMAND;
+    end else begin
+      unique case (cmd_ctrl_kind)
+        CMD_EM: go_em = 1'b1;
+        CMD_LPM, CMD_ACL: go_engine = 1'b1;
+        CMD_BEGIN: begin
+          go_begin = !txn_ctrl_open;
+          go_code  = txn_ctrl_open ? RC_BAD_COMMAND : RC_OK;
+        end
+        CMD_COMMIT: begin
+          // an all-or-nothing transaction with a failed command is aborted instead
+          go_abort  = txn_ctrl_open && txn_ctrl_failed;
+          go_commit = txn_ctrl_open && !txn_ctrl_failed && txn_ctrl_changed;
+          go_close  = txn_ctrl_open && !txn_ctrl_failed && !txn_ctrl_changed;
+          go_code   = !txn_ctrl_open ? RC_BAD_COMMAND : txn_ctrl_failed ? RC_ABORTED : RC_OK;
+        end
+        CMD_ABORT: begin
+          go_abort = txn_ctrl_open;
+          go_code  = txn_ctrl_open ? RC_OK : RC_BAD_COMMAND;
+        end
+        default: begin
+          go_rehash = !upd_em_rehash_active;
+          go_code   = upd_em_rehash_active ? RC_BAD_COMMAND : RC_OK;
+        end
+      endcase
     end
   end
 
-  // transaction row log check
-  assign log_need = LOG_SUM_W'(log_count_q) + LOG_SUM_W'(em_ctrl_plan_rows);
-  assign plan_too_large = em_ctrl_plan_change && (log_need > LOG_SUM_W'(LOG_DEPTH));
-  assign plan_apply = (state_q == ST_EXEC) && em_ctrl_plan_valid && (em_ctrl_plan_code == RC_OK) &&
-      em_ctrl_plan_change && !plan_too_large;
-  assign plan_cancel = (state_q == ST_EXEC) && em_ctrl_plan_valid && !plan_apply;
-
-  assign drain_done = (drain_q == '0);
-  assign settle_em = settle_valid_q && (settle_row_q.table_id == TBL_EM);
-  assign settle_ready = (settle_row_q.table_id == TBL_EM) ? em_ctrl_settle_ready : 1'b1;
-  assign settle_done = (state_q == ST_SETTLE) && (log_rd_ptr_q == log_count_q) && !settle_valid_q &&
-      em_ctrl_settle_idle;
-  assign rcpt_take = rcpt_valid_q && upd_rcpt_ready;
+  assign rehash_start = yield_go && go_rehash;
 
   // state
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      ST_HEAD: begin
-        if (rehash_notice) state_d = ST_NOTE;
-        else if (cmd_bad || cmd_rehash) state_d = ST_YIELD;
-        else if (beat_take) state_d = ST_KEY;
+      ST_IDLE: begin
+        if (rehash_notice && cmd_ctrl_idle) state_d = ST_NOTE;
+        else if (cmd_ctrl_valid) state_d = ST_YIELD;
       end
-      ST_KEY: if (cmd_good || cmd_bad) state_d = ST_YIELD;
       ST_YIELD: begin
         if (rehash_idle && rehash_notice) state_d = ST_NOTE;
-        else if (yield_go) state_d = yield_em_q ? ST_EXEC : ST_RCPT;
+        else if (yield_go) begin
+          if (go_em) state_d = ST_EM_PLAN;
+          else if (go_engine) state_d = ST_ENGINE;
+          else if (go_commit) state_d = ST_COMMIT;
+          else if (go_abort) state_d = ST_ABORT;
+          else state_d = ST_RCPT;
+        end
       end
-      ST_NOTE: if (rcpt_take) state_d = note_from_yield_q ? ST_YIELD : ST_HEAD;
-      ST_EXEC: begin
-        if (plan_apply) state_d = ST_APPLY;
-        else if (plan_cancel) state_d = ST_RCPT;
+      ST_NOTE: if (rcpt_take) state_d = note_from_yield_q ? ST_YIELD : ST_IDLE;
+      ST_EM_PLAN: begin
+        if (plan_apply) state_d = ST_EM_APPLY;
+        else if (plan_cancel) state_d = ST_CLOSE;
       end
-      ST_APPLY: if (em_ctrl_apply_done) state_d = ST_COMMIT;
-      ST_COMMIT: state_d = ST_DRAIN;
-      ST_DRAIN: if (drain_done) state_d = ST_SETTLE;
-      ST_SETTLE: if (settle_done) state_d = ST_RCPT;
-      ST_RCPT: if (rcpt_take) state_d = resync_q ? ST_DISCARD : ST_HEAD;
-      ST_DISCARD: if (beat_take && cmd_upd_last) state_d = ST_HEAD;
-      default: state_d = ST_HEAD;
+      ST_EM_APPLY: if (em_ctrl_apply_done) state_d = ST_CLOSE;
+      ST_ENGINE: if (engine_done) state_d = ST_CLOSE;
+      ST_CLOSE: state_d = (!txn_ctrl_open && result_change_q) ? ST_COMMIT : ST_RCPT;
+      ST_COMMIT: state_d = ST_WAIT;
+      ST_ABORT: state_d = ST_WAIT;
+      ST_WAIT: if (txn_ctrl_done) state_d = ST_RCPT;
+      ST_RCPT: if (rcpt_take) state_d = ST_IDLE;
+      default: state_d = ST_IDLE;
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ST_HEAD;
+      state_q <= ST_IDLE;
     end else if (state_d != state_q) begin
       state_q <= state_d;
-    end
-  end
-
-  // command header and key beats
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_hdr_q  <= '0;
-      beat_idx_q <= '0;
-      resync_q   <= 1'b0;
-    end else if (beat_take && (state_q != ST_DISCARD)) begin
-      if (state_q == ST_HEAD) begin
-        cmd_hdr_q  <= cmd_hdr_in;
-        beat_idx_q <= BEAT_W'(1);
-      end else begin
-        beat_idx_q <= beat_idx_q + 1'b1;
-      end
-      resync_q <= cmd_resync;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_take && (state_q == ST_HEAD)) begin
-      cmd_key_q <= '0;
-    end else if (beat_take && (state_q == ST_KEY)) begin
-      unique case (beat_idx_q)
-        BEAT_W'(1): cmd_key_q[AXIS_DATA_W-1:0] <= cmd_upd_data;
-        BEAT_W'(2): begin
-          cmd_key_q[2*AXIS_DATA_W-1:AXIS_DATA_W] <= head_wide ? cmd_upd_data :
-              {{NARROW_PAD_W{1'b0}}, cmd_upd_data[AXIS_DATA_W-NARROW_PAD_W-1:0]};
-        end
-        default: cmd_key_q[EM_KEY_WIDE_W-1:2*AXIS_DATA_W] <= cmd_upd_data[WIDE_TAIL_W-1:0];
-      endcase
-    end
-  end
-
-  // a command starts only at a row boundary of the rehash, after any notice it has raised
-  assign yield_go = (state_q == ST_YIELD) && rehash_idle && !rehash_notice;
-  assign rehash_start = yield_go && yield_rehash_q && !upd_em_rehash_active;
-  assign rehash_resume = (state_q == ST_COMMIT) && (cmd_hdr_q.opcode == OP_EM_DELETE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      yield_em_q     <= 1'b0;
-      yield_rehash_q <= 1'b0;
-    end else if (cmd_good || cmd_bad || cmd_rehash) begin
-      yield_em_q     <= cmd_good;
-      yield_rehash_q <= cmd_rehash;
     end
   end
 
@@ -349,11 +349,16 @@ module kc_upd_ctrl
     end
   end
 
+  // engine starts, one cycle after the dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      em_start_q <= 1'b0;
-    end else if ((yield_go && yield_em_q) || em_start_q) begin
-      em_start_q <= yield_go && yield_em_q;
+      em_start_q  <= 1'b0;
+      lpm_start_q <= 1'b0;
+      acl_start_q <= 1'b0;
+    end else if (yield_go || em_start_q || lpm_start_q || acl_start_q) begin
+      em_start_q  <= yield_go && go_em;
+      lpm_start_q <= yield_go && go_engine && (cmd_ctrl_kind == CMD_LPM);
+      acl_start_q <= yield_go && go_engine && (cmd_ctrl_kind == CMD_ACL);
     end
   end
 
@@ -361,61 +366,105 @@ module kc_upd_ctrl
     if (!rst_n) begin
       rehash_cookie_q <= '0;
     end else if (rehash_start) begin
-      rehash_cookie_q <= cmd_hdr_q.cookie;
+      rehash_cookie_q <= cmd_all_hdr.cookie;
     end
   end
 
-  // plan outcome
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rcpt_code_q <= RC_OK;
-      count_inc_q <= 1'b0;
-      count_dec_q <= 1'b0;
-    end else if (cmd_bad) begin
-      rcpt_code_q <= RC_BAD_COMMAND;
-      count_inc_q <= 1'b0;
-      count_dec_q <= 1'b0;
-    end else if (yield_go && yield_rehash_q) begin
-      rcpt_code_q <= upd_em_rehash_active ? RC_BAD_COMMAND : RC_OK;
-      count_inc_q <= 1'b0;
-      count_dec_q <= 1'b0;
-    end else if ((state_q == ST_EXEC) && em_ctrl_plan_valid) begin
-      rcpt_code_q <= plan_too_large ? RC_TXN_TOO_LARGE : em_ctrl_plan_code;
-      count_inc_q <= plan_apply && em_ctrl_plan_count_inc;
-      count_dec_q <= plan_apply && em_ctrl_plan_count_dec;
-    end
-  end
+  // command outcome
+  assign plan_apply = (state_q == ST_EM_PLAN) && em_ctrl_plan_valid && em_ctrl_plan_change;
+  assign plan_cancel = (state_q == ST_EM_PLAN) && em_ctrl_plan_valid && !em_ctrl_plan_change;
+  assign engine_done = (state_q == ST_ENGINE) && (lpm_ctrl_done || acl_ctrl_done);
+  assign engine_code = lpm_ctrl_done ? lpm_ctrl_code : acl_ctrl_code;
+  assign engine_change = lpm_ctrl_done ? lpm_ctrl_change : acl_ctrl_change;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txn_open_q <= 1'b0;
-    end else if (plan_apply || (state_q == ST_COMMIT)) begin
-      txn_open_q <= plan_apply;
+      rcpt_code_q     <= RC_OK;
+      result_change_q <= 1'b0;
+      result_inc_q    <= 1'b0;
+      result_dec_q    <= 1'b0;
+    end else if (yield_go || ((state_q == ST_EM_PLAN) && em_ctrl_plan_valid) || engine_done) begin
+      if (yield_go) begin
+        rcpt_code_q     <= go_code;
+        result_change_q <= 1'b0;
+        result_inc_q    <= 1'b0;
+        result_dec_q    <= 1'b0;
+      end else if (engine_done) begin
+        rcpt_code_q     <= engine_code;
+        result_change_q <= engine_change && (engine_code == RC_OK);
+      end else begin
+        rcpt_code_q     <= em_ctrl_plan_code;
+        result_change_q <= plan_apply;
+        result_inc_q    <= plan_apply && em_ctrl_plan_count_inc;
+        result_dec_q    <= plan_apply && em_ctrl_plan_count_dec;
+      end
     end
   end
 
-  // commit and drain
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      epoch_q    <= '0;
-      em_count_q <= '0;
-    end else if (state_q == ST_COMMIT) begin
-      epoch_q    <= epoch_q + 1'b1;
-      em_count_q <= em_count_q + EM_COUNT_W'(count_inc_q) - EM_COUNT_W'(count_dec_q);
-    end
-  end
+  // table commands report at close, the others when they are dispatched
+  assign txn_result = (state_q == ST_CLOSE) ||
+      (yield_go && !go_em && !go_engine && !go_commit && !go_abort && !go_close && !go_begin);
+  assign txn_result_fail = (state_q == ST_CLOSE) ? (rcpt_code_q != RC_OK) : (go_code != RC_OK);
 
-  // the drain covers a whole pipe latency, so no lookup stamped with the old epoch is left
+  kc_upd_txn #(
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_txn (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lpm_present              (lpm_present),
+      .acl_present              (acl_present),
+      .ctrl_txn_begin           (yield_go && go_begin),
+      .ctrl_txn_begin_aon       (cmd_all_hdr.flags[FLAG_ALL_OR_NOTHING]),
+      .ctrl_txn_result          (txn_result),
+      .ctrl_txn_result_fail     (txn_result_fail),
+      .ctrl_txn_result_change   ((state_q == ST_CLOSE) && result_change_q),
+      .ctrl_txn_result_inc      ((state_q == ST_CLOSE) && result_inc_q),
+      .ctrl_txn_result_dec      ((state_q == ST_CLOSE) && result_dec_q),
+      .ctrl_txn_result_em_delete(cmd_all_hdr.opcode == OP_EM_DELETE),
+      .ctrl_txn_commit          (state_q == ST_COMMIT),
+      .ctrl_txn_abort           (state_q == ST_ABORT),
+      .ctrl_txn_close           (yield_go && go_close),
+      .txn_ctrl_open            (txn_ctrl_open),
+      .txn_ctrl_failed          (txn_ctrl_failed),
+      .txn_ctrl_changed         (txn_ctrl_changed),
+      .txn_ctrl_done            (txn_ctrl_done),
+      .txn_rehash_resume        (txn_rehash_resume),
+      .txn_all_epoch            (epoch),
+      .txn_host_em_count        (em_count),
+      .txn_all_log_space        (log_space),
+      .em_txn_log_valid         (em_ctrl_log_valid),
+      .em_txn_log_bank          (em_ctrl_log_bank),
+      .em_txn_log_row           (em_ctrl_log_row),
+      .lpm_txn_log_valid        (lpm_present && lpm_ctrl_log_valid),
+      .lpm_txn_log_row          (lpm_ctrl_log_row),
+      .acl_txn_log_valid        (acl_present && acl_ctrl_log_valid),
+      .acl_txn_log_row          (acl_ctrl_log_row),
+      .txn_all_settle_abort     (settle_abort),
+      .txn_all_settle_row       (settle_row),
+      .txn_em_settle_valid      (settle_em),
+      .txn_lpm_settle_valid     (ctrl_lpm_settle_valid),
+      .txn_acl_settle_valid     (ctrl_acl_settle_valid),
+      .em_txn_settle_ready      (em_ctrl_settle_ready),
+      .em_txn_settle_idle       (em_ctrl_settle_idle),
+      .lpm_txn_settle_ready     (lpm_ctrl_settle_ready),
+      .lpm_txn_settle_idle      (lpm_ctrl_settle_idle),
+      .acl_txn_settle_ready     (acl_ctrl_settle_ready),
+      .acl_txn_settle_idle      (acl_ctrl_settle_idle),
+      .txn_all_txn_settle       (txn_settle),
+      .txn_all_txn_abort        (txn_abort)
+  );
+
+  // the free log rows an engine sees stay fixed while its own rows are appended
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_q <= '0;
-    end else if ((state_q == ST_COMMIT) || (state_q == ST_DRAIN)) begin
-      drain_q <= (state_q == ST_COMMIT) ? DRAIN_W'(LOOKUP_LATENCY - 1) : drain_q - 1'b1;
+      log_space_q <= LOG_SPACE_W'(LOG_DEPTH);
+    end else if (yield_go) begin
+      log_space_q <= log_space;
     end
   end
 
   // seeds
-  assign seed_write_ok = (state_q == ST_HEAD) && (em_count_q == '0) && !upd_em_rehash_active &&
+  assign seed_write_ok = idle && !txn_ctrl_open && (em_count == '0) && !upd_em_rehash_active &&
       rehash_idle;
 
   // the way's seed takes the new value at the edge where the rehash ends
@@ -439,60 +488,6 @@ module kc_upd_ctrl
     end
   end
 
-  // row log append
-  always_comb begin
-    log_wr_row          = '0;
-    log_wr_row.table_id = TBL_EM;
-    log_wr_row.bank     = LOG_BANK_W'(em_ctrl_log_bank);
-    log_wr_row.row      = LOG_ROW_W'(em_ctrl_log_row);
-  end
-
-  always_ff @(posedge clk) begin
-    if (em_ctrl_log_valid) begin
-      log_rows_q[LOG_IDX_W'(log_count_q)] <= log_wr_row;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_count_q <= '0;
-    end else if (em_ctrl_log_valid || settle_done) begin
-      log_count_q <= settle_done ? '0 : log_count_q + 1'b1;
-    end
-  end
-
-  // settle walk over the log
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_rd_ptr_q   <= '0;
-      settle_valid_q <= 1'b0;
-    end else if (state_q == ST_SETTLE) begin
-      if (settle_done) begin
-        log_rd_ptr_q <= '0;
-      end else if (!settle_valid_q || settle_ready) begin
-        settle_valid_q <= (log_rd_ptr_q != log_count_q);
-        if (log_rd_ptr_q != log_count_q) begin
-          log_rd_ptr_q <= log_rd_ptr_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((state_q == ST_SETTLE) && (!settle_valid_q || settle_ready)) begin
-      settle_row_q <= log_rows_q[LOG_IDX_W'(log_rd_ptr_q)];
-    end
-  end
-
-  // flop arrays settle in one cycle as the row walk starts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_stash_q <= 1'b0;
-    end else if (((state_q == ST_DRAIN) && drain_done) || settle_stash_q) begin
-      settle_stash_q <= (state_q == ST_DRAIN) && drain_done;
-    end
-  end
-
   // receipt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,10 +503,10 @@ module kc_upd_ctrl
 
   always_comb begin
     rcpt_hdr        = '0;
-    rcpt_hdr.opcode = cmd_hdr_q.opcode;
+    rcpt_hdr.opcode = cmd_all_hdr.opcode;
     rcpt_hdr.code   = rcpt_code_q;
-    rcpt_hdr.cookie = cmd_hdr_q.cookie;
-    rcpt_hdr.epoch  = epoch_q;
+    rcpt_hdr.cookie = cmd_all_hdr.cookie;
+    rcpt_hdr.epoch  = epoch;
     if (state_q == ST_NOTE) begin
       rcpt_hdr.opcode = OP_REHASH;
       rcpt_hdr.code   = rehash_notice_code;
@@ -530,38 +525,51 @@ module kc_upd_ctrl
       command_evt_q <= 1'b0;
       receipt_evt_q <= '0;
       commit_evt_q  <= 1'b0;
+      abort_evt_q   <= 1'b0;
     end else begin
-      command_evt_q <= beat_take && (state_q == ST_HEAD);
+      command_evt_q <= cmd_ctrl_head;
       receipt_evt_q <= rcpt_take ? (RCODE_N'(1) << rcpt_hdr.code) : '0;
       commit_evt_q  <= (state_q == ST_COMMIT);
+      abort_evt_q   <= (state_q == ST_ABORT);
     end
   end
 
   // outputs
-  assign upd_all_epoch          = epoch_q;
+  assign upd_all_epoch          = epoch;
   assign upd_all_seed_a         = seed_a_q;
   assign upd_all_seed_b         = seed_b_q;
-  assign upd_stash_settle       = settle_stash_q;
-  assign upd_stash_abort        = 1'b0;
-  assign upd_host_busy          = (state_q != ST_HEAD);
+  assign upd_stash_settle       = txn_settle;
+  assign upd_stash_abort        = txn_abort;
+  assign upd_host_busy          = !idle;
   assign upd_host_rehash_paused = rehash_paused;
-  assign upd_host_txn_open      = txn_open_q;
-  assign upd_host_em_count      = em_count_q;
+  assign upd_host_txn_open      = txn_ctrl_open;
+  assign upd_host_em_count      = em_count;
   assign upd_host_command       = command_evt_q;
   assign upd_host_receipt_code  = receipt_evt_q;
   assign upd_host_commit        = commit_evt_q;
-  assign upd_host_abort         = 1'b0;
+  assign upd_host_abort         = abort_evt_q;
+
+  assign ctrl_lpm_start         = lpm_start_q;
+  assign ctrl_acl_start         = acl_start_q;
+  assign ctrl_all_hdr           = cmd_all_hdr;
+  assign ctrl_all_parity        = !epoch[0];
+  assign ctrl_all_log_space     = log_space_q;
+  assign ctrl_all_settle_abort  = settle_abort;
+  assign ctrl_all_settle_row    = settle_row;
+  assign ctrl_all_txn_settle    = txn_settle;
+  assign ctrl_all_txn_abort     = txn_abort;
 
   kc_upd_em u_em (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .ctrl_em_start         (em_start_q),
-      .ctrl_em_delete        (cmd_hdr_q.opcode == OP_EM_DELETE),
-      .ctrl_em_wide          (head_wide),
-      .ctrl_em_static        (cmd_hdr_q.flags[FLAG_EM_STATIC]),
-      .ctrl_em_result        (cmd_hdr_q.arg[EM_RESULT_W-1:0]),
-      .ctrl_em_key           (cmd_key_q),
-      .ctrl_em_parity        (epoch_q[0]),
+      .ctrl_em_delete        (cmd_all_hdr.opcode == OP_EM_DELETE),
+      .ctrl_em_wide          (cmd_all_hdr.flags[FLAG_EM_WIDE]),
+      .ctrl_em_static        (cmd_all_hdr.flags[FLAG_EM_STATIC]),
+      .ctrl_em_result        (cmd_all_hdr.arg[EM_RESULT_W-1:0]),
+      .ctrl_em_key           (cmd_em_key),
+      .ctrl_em_parity        (epoch[0]),
+      .ctrl_em_log_space     (log_space_q),
       .ctrl_em_seed_a        (seed_a_q),
       .ctrl_em_seed_b        (seed_b_q),
       .ctrl_em_gen_a         (upd_em_gen_a),
@@ -574,7 +582,6 @@ module kc_upd_ctrl
       .em_ctrl_plan_valid    (em_ctrl_plan_valid),
       .em_ctrl_plan_code     (em_ctrl_plan_code),
       .em_ctrl_plan_change   (em_ctrl_plan_change),
-      .em_ctrl_plan_rows     (em_ctrl_plan_rows),
       .em_ctrl_plan_count_inc(em_ctrl_plan_count_inc),
       .em_ctrl_plan_count_dec(em_ctrl_plan_count_dec),
       .ctrl_em_apply         (plan_apply),
@@ -584,8 +591,9 @@ module kc_upd_ctrl
       .em_ctrl_log_row       (em_ctrl_log_row),
       .em_ctrl_apply_done    (em_ctrl_apply_done),
       .ctrl_em_settle_valid  (settle_em),
-      .ctrl_em_settle_bank   (EM_BANK_IDX_W'(settle_row_q.bank)),
-      .ctrl_em_settle_row    (EM_ROW_W'(settle_row_q.row)),
+      .ctrl_em_settle_abort  (settle_abort),
+      .ctrl_em_settle_bank   (EM_BANK_IDX_W'(settle_row.bank)),
+      .ctrl_em_settle_row    (EM_ROW_W'(settle_row.row)),
       .em_ctrl_settle_ready  (em_ctrl_settle_ready),
       .em_ctrl_settle_idle   (em_ctrl_settle_idle),
       .upd_tmem_em_mnt_req   (em_tmem_mnt_req),
@@ -607,14 +615,15 @@ module kc_upd_ctrl
       .upd_hitmem_clr_wide   (em_hitmem_clr_wide)
   );
 
+  // background work holds while a transaction is open
   kc_upd_rehash u_rehash (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .ctrl_rehash_start      (rehash_start),
-      .ctrl_rehash_way        (cmd_hdr_q.flags[0]),
-      .ctrl_rehash_seed       (cmd_hdr_q.arg),
-      .ctrl_rehash_hold       (state_q != ST_HEAD),
-      .ctrl_rehash_resume     (rehash_resume),
+      .ctrl_rehash_way        (cmd_all_hdr.flags[0]),
+      .ctrl_rehash_seed       (cmd_all_hdr.arg),
+      .ctrl_rehash_hold       (!idle || txn_ctrl_open),
+      .ctrl_rehash_resume     (txn_rehash_resume),
       .ctrl_rehash_notice_take((state_q == ST_NOTE) && rcpt_take),
       .rehash_ctrl_idle       (rehash_idle),
       .rehash_ctrl_notice     (rehash_notice),
@@ -659,6 +668,6 @@ module kc_upd_ctrl
 
   assign upd_hitmem_clr_valid = em_hitmem_clr_valid || rehash_hitmem_clr_valid;
   assign upd_hitmem_clr_loc = rehash_hitmem_clr_valid ? rehash_hitmem_clr_loc : em_hitmem_clr_loc;
-  assign upd_hitmem_clr_wide  = rehash_hitmem_clr_valid ? rehash_hitmem_clr_wide : em_hitmem_clr_wide;
+  assign upd_hitmem_clr_wide = rehash_hitmem_clr_valid ? rehash_hitmem_clr_wide : em_hitmem_clr_wide;
 
 endmodule

@@ -5,37 +5,38 @@ module kc_upd_em
     input logic clk,
     input logic rst_n,
 
-    input logic                     ctrl_em_start,
-    input logic                     ctrl_em_delete,
-    input logic                     ctrl_em_wide,
-    input logic                     ctrl_em_static,
-    input logic [  EM_RESULT_W-1:0] ctrl_em_result,
-    input logic [EM_KEY_WIDE_W-1:0] ctrl_em_key,
-    input logic                     ctrl_em_parity,
-    input logic [       SEED_W-1:0] ctrl_em_seed_a,
-    input logic [       SEED_W-1:0] ctrl_em_seed_b,
-    input logic                     ctrl_em_gen_a,
-    input logic                     ctrl_em_gen_b,
-    input logic                     ctrl_em_rehash_active,
-    input logic                     ctrl_em_rehash_way,
-    input logic [       SEED_W-1:0] ctrl_em_rehash_seed,
-    input logic [     EM_ROW_W-1:0] ctrl_em_rehash_cursor,
-    input logic [              6:0] ctrl_em_bound,
+    input logic                       ctrl_em_start,
+    input logic                       ctrl_em_delete,
+    input logic                       ctrl_em_wide,
+    input logic                       ctrl_em_static,
+    input logic [    EM_RESULT_W-1:0] ctrl_em_result,
+    input logic [  EM_KEY_WIDE_W-1:0] ctrl_em_key,
+    input logic                       ctrl_em_parity,
+    input logic [UPD_LOG_SPACE_W-1:0] ctrl_em_log_space,
+    input logic [         SEED_W-1:0] ctrl_em_seed_a,
+    input logic [         SEED_W-1:0] ctrl_em_seed_b,
+    input logic                       ctrl_em_gen_a,
+    input logic                       ctrl_em_gen_b,
+    input logic                       ctrl_em_rehash_active,
+    input logic                       ctrl_em_rehash_way,
+    input logic [         SEED_W-1:0] ctrl_em_rehash_seed,
+    input logic [       EM_ROW_W-1:0] ctrl_em_rehash_cursor,
+    input logic [                6:0] ctrl_em_bound,
 
-    output logic                                em_ctrl_plan_valid,
-    output kc_rcode_e                           em_ctrl_plan_code,
-    output logic                                em_ctrl_plan_change,
-    output logic      [$clog2(EM_CAND + 1)-1:0] em_ctrl_plan_rows,
-    output logic                                em_ctrl_plan_count_inc,
-    output logic                                em_ctrl_plan_count_dec,
-    input  logic                                ctrl_em_apply,
-    input  logic                                ctrl_em_cancel,
-    output logic                                em_ctrl_log_valid,
-    output logic      [      EM_BANK_IDX_W-1:0] em_ctrl_log_bank,
-    output logic      [           EM_ROW_W-1:0] em_ctrl_log_row,
-    output logic                                em_ctrl_apply_done,
+    output logic                          em_ctrl_plan_valid,
+    output kc_rcode_e                     em_ctrl_plan_code,
+    output logic                          em_ctrl_plan_change,
+    output logic                          em_ctrl_plan_count_inc,
+    output logic                          em_ctrl_plan_count_dec,
+    input  logic                          ctrl_em_apply,
+    input  logic                          ctrl_em_cancel,
+    output logic                          em_ctrl_log_valid,
+    output logic      [EM_BANK_IDX_W-1:0] em_ctrl_log_bank,
+    output logic      [     EM_ROW_W-1:0] em_ctrl_log_row,
+    output logic                          em_ctrl_apply_done,
 
     input  logic                     ctrl_em_settle_valid,
+    input  logic                     ctrl_em_settle_abort,
     input  logic [EM_BANK_IDX_W-1:0] ctrl_em_settle_bank,
     input  logic [     EM_ROW_W-1:0] ctrl_em_settle_row,
     output logic                     em_ctrl_settle_ready,
@@ -106,7 +107,6 @@ module kc_upd_em
   logic                [  STASH_IDX_W-1:0] apply_stash_idx;
   kc_stash_entry_t                         apply_stash_entry;
   logic                                    new_tag;
-  logic                                    parity;
 
   // hash and stash pipeline
   logic                [       HASH_W-1:0] hash_crc_s1;
@@ -145,7 +145,7 @@ module kc_upd_em
 
   // apply
   logic                                    apply_start;
-  logic                                    apply_stash_del_q;
+  logic                                    apply_stash_hit_q;
   logic                                    apply_stash_add_q;
   logic                                    apply_done;
   kc_stash_entry_t                         stash_new_entry;
@@ -153,7 +153,6 @@ module kc_upd_em
   kc_em_hit_loc_t                          clr_loc_q;
   logic                                    clr_wide_q;
 
-  assign parity = ctrl_em_parity;
   assign new_tag = ~ctrl_em_parity;
   assign apply_start = (seq_all_state == EM_PLAN) && ctrl_em_apply;
 
@@ -214,11 +213,11 @@ module kc_upd_em
     end
   end
 
-  // stash compare
+  // stash compare, in the view of the open transaction
   always_comb begin
     for (int i = 0; i < STASH_N; i++) begin
       stash_match_c0[i] =
-          entry_visible(stash_upd_entries[i].state, stash_upd_entries[i].tag, parity) &&
+          entry_visible(stash_upd_entries[i].state, stash_upd_entries[i].tag, new_tag) &&
           (stash_upd_entries[i].wide == ctrl_em_wide) && (stash_upd_entries[i].key == ctrl_em_key);
       stash_free_c0[i] = (stash_upd_entries[i].state == ST_EMPTY) && (i < STASH_OVERFLOW_N);
     end
@@ -280,18 +279,17 @@ module kc_upd_em
   assign em_ctrl_plan_valid     = (seq_all_state == EM_PLAN);
   assign em_ctrl_plan_code      = plan_em_plan.code;
   assign em_ctrl_plan_change    = plan_em_plan.change;
-  assign em_ctrl_plan_rows      = plan_em_plan.rows;
   assign em_ctrl_plan_count_inc = plan_em_plan.count_inc;
   assign em_ctrl_plan_count_dec = plan_em_plan.count_dec;
 
   // stash writes, old copy first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apply_stash_del_q <= 1'b0;
+      apply_stash_hit_q <= 1'b0;
       apply_stash_add_q <= 1'b0;
     end else if (apply_start || apply_stash_we) begin
-      apply_stash_del_q <= apply_start && plan_em_plan.stash_del;
-      apply_stash_add_q <= apply_start ? plan_em_plan.stash_add : (apply_stash_add_q && apply_stash_del_q);
+      apply_stash_hit_q <= apply_start && (plan_em_plan.stash_del || plan_em_plan.stash_put);
+      apply_stash_add_q <= apply_start ? plan_em_plan.stash_add : (apply_stash_add_q && apply_stash_hit_q);
     end
   end
 
@@ -304,12 +302,13 @@ module kc_upd_em
     stash_new_entry.result    = ctrl_em_result;
     stash_new_entry.key       = ctrl_em_key;
 
-    apply_stash_we            = apply_stash_del_q || apply_stash_add_q;
-    apply_stash_idx           = apply_stash_del_q ? stash_hit_idx_s2 : stash_free_idx_s2;
+    apply_stash_we            = apply_stash_hit_q || apply_stash_add_q;
+    apply_stash_idx           = apply_stash_hit_q ? stash_hit_idx_s2 : stash_free_idx_s2;
     apply_stash_entry         = stash_new_entry;
-    if (apply_stash_del_q) begin
+    // a committed entry becomes pending-delete, a pending-add of the transaction is emptied
+    if (apply_stash_hit_q && !plan_em_plan.stash_put) begin
       apply_stash_entry       = stash_old_s3;
-      apply_stash_entry.state = ST_PEND_DEL;
+      apply_stash_entry.state = (stash_old_s3.state == ST_PEND_ADD) ? ST_EMPTY : ST_PEND_DEL;
       apply_stash_entry.tag   = new_tag;
     end
   end
@@ -342,12 +341,13 @@ module kc_upd_em
   assign upd_hitmem_clr_loc = clr_loc_q;
   assign upd_hitmem_clr_wide = clr_wide_q;
 
-  assign apply_done = (seq_all_state == EM_APPLY) && lanes_em_apply_idle && !apply_stash_del_q &&
+  assign apply_done = (seq_all_state == EM_APPLY) && lanes_em_apply_idle && !apply_stash_hit_q &&
       !apply_stash_add_q;
   assign em_ctrl_apply_done = apply_done;
 
   assign em_plan_stash = '{
           hit: stash_hit_s2,
+          pending: stash_old_s3.state == ST_PEND_ADD,
           free: stash_free_s2,
           old_result: stash_old_s3.result,
           old_static: stash_old_s3.is_static
@@ -395,6 +395,7 @@ module kc_upd_em
       .seq_all_state        (seq_all_state),
       .em_all_cmd           (em_all_cmd),
       .em_plan_delete       (ctrl_em_delete),
+      .em_plan_log_space    (ctrl_em_log_space),
       .em_plan_stash        (em_plan_stash),
       .lanes_all_buf        (lanes_all_buf),
       .lanes_all_err        (lanes_all_err),
@@ -431,6 +432,7 @@ module kc_upd_em
       .em_ctrl_log_row       (em_ctrl_log_row),
       .lanes_em_apply_idle   (lanes_em_apply_idle),
       .ctrl_em_settle_valid  (ctrl_em_settle_valid),
+      .ctrl_em_settle_abort  (ctrl_em_settle_abort),
       .ctrl_em_settle_bank   (ctrl_em_settle_bank),
       .ctrl_em_settle_row    (ctrl_em_settle_row),
       .em_ctrl_settle_ready  (em_ctrl_settle_ready),

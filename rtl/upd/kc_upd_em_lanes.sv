@@ -25,6 +25,7 @@ module kc_upd_em_lanes
     output logic                     lanes_em_apply_idle,
 
     input  logic                     ctrl_em_settle_valid,
+    input  logic                     ctrl_em_settle_abort,
     input  logic [EM_BANK_IDX_W-1:0] ctrl_em_settle_bank,
     input  logic [     EM_ROW_W-1:0] ctrl_em_settle_row,
     output logic                     em_ctrl_settle_ready,
@@ -73,6 +74,9 @@ module kc_upd_em_lanes
   logic       [     EM_SLOTS-1:0] lane_settle_mask [LANES];
   kc_em_row_t                     lane_settle_row  [LANES];
   logic       [        LANES-1:0] lane_settle_eval;
+  logic       [     EM_SLOTS-1:0] lane_cmd_mask    [LANES];
+  logic       [        LANES-1:0] lane_cmd_write;
+  logic       [        LANES-1:0] lane_cmd_log;
 
   logic                           settle_take;
   logic       [   LANE_IDX_W-1:0] settle_lane;
@@ -91,24 +95,34 @@ module kc_upd_em_lanes
     end
   end
 
-  // settle row update
+  // settle or abort row update
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int s = 0; s < EM_SLOTS; s++) begin
-        lane_settle_row[l][s]  = '0;
-        lane_settle_mask[l][s] = 1'b0;
-        if (!lane_err_q[l][s]) begin
-          if (lane_buf_q[l][s].state == ST_PEND_ADD) begin
-            lane_settle_row[l][s]       = lane_buf_q[l][s];
-            lane_settle_row[l][s].state = ST_VALID;
-            lane_settle_row[l][s].tag   = 1'b0;
-            lane_settle_mask[l][s]      = 1'b1;
-          end else if (lane_buf_q[l][s].state == ST_PEND_DEL) begin
-            lane_settle_mask[l][s] = 1'b1;
-          end
+        logic keep;
+        keep = ctrl_em_settle_abort ? (lane_buf_q[l][s].state == ST_PEND_DEL) :
+            (lane_buf_q[l][s].state == ST_PEND_ADD);
+        lane_settle_row[l][s] = '0;
+        lane_settle_mask[l][s] = !lane_err_q[l][s] &&
+            ((lane_buf_q[l][s].state == ST_PEND_ADD) || (lane_buf_q[l][s].state == ST_PEND_DEL));
+        if (keep) begin
+          lane_settle_row[l][s]       = lane_buf_q[l][s];
+          lane_settle_row[l][s].state = ST_VALID;
+          lane_settle_row[l][s].tag   = 1'b0;
         end
       end
       lane_settle_eval[l] = lane_settle_q[l] && lane_got_q[l];
+    end
+  end
+
+  // new pending slots take a log row, rewrites of the transaction's own slots do not
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_cmd_mask[l] = plan_lanes_rows.del_mask[l] | plan_lanes_rows.add_mask[l] |
+          plan_lanes_rows.put_mask[l] | plan_lanes_rows.clr_mask[l];
+      lane_cmd_write[l] = |lane_cmd_mask[l];
+      lane_cmd_log[l] = (|(plan_lanes_rows.del_mask[l] | plan_lanes_rows.add_mask[l])) ||
+          (plan_lanes_rows.log_only && (l == 0));
     end
   end
 
@@ -116,16 +130,17 @@ module kc_upd_em_lanes
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       if (seq_all_state == EM_APPLY) begin
-        lane_wmask[l] = plan_lanes_rows.del_mask[l] | plan_lanes_rows.add_mask[l] |
-            plan_lanes_rows.move_to[l];
+        lane_wmask[l] = lane_cmd_mask[l] | plan_lanes_rows.move_to[l];
         for (int s = 0; s < EM_SLOTS; s++) begin
           lane_wdata[l][s] = lane_buf_q[l][s];
           if (plan_lanes_rows.move_to[l][s]) begin
             lane_wdata[l][s] = lane_buf_q[l][plan_lanes_rows.move_from];
+          end else if (plan_lanes_rows.clr_mask[l][s]) begin
+            lane_wdata[l][s] = '0;
           end else if (plan_lanes_rows.del_mask[l][s]) begin
             lane_wdata[l][s].state = ST_PEND_DEL;
             lane_wdata[l][s].tag   = new_tag;
-          end else if (plan_lanes_rows.add_mask[l][s]) begin
+          end else if (plan_lanes_rows.add_mask[l][s] || plan_lanes_rows.put_mask[l][s]) begin
             lane_wdata[l][s].state = ST_PEND_ADD;
             lane_wdata[l][s].tag = new_tag;
             lane_wdata[l][s].gen = (l < WAY_LANES) ? em_all_cmd.gen_a : em_all_cmd.gen_b;
@@ -245,9 +260,8 @@ module kc_upd_em_lanes
             end
           end
           if (em_lanes_apply_start) begin
-            lane_wr_pend_q[l] <= |(plan_lanes_rows.del_mask[l] | plan_lanes_rows.add_mask[l]);
-            lane_log_q[l] <= (|(plan_lanes_rows.del_mask[l] | plan_lanes_rows.add_mask[l])) ||
-                (plan_lanes_rows.log_only && (l == 0));
+            lane_wr_pend_q[l] <= lane_cmd_write[l];
+            lane_log_q[l]     <= lane_cmd_log[l];
           end
           if (seq_lanes_wr_issue && (seq_lanes_wr.lane == LANE_IDX_W'(l))) begin
             lane_wr_pend_q[l] <= 1'b1;

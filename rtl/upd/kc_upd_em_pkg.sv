@@ -5,6 +5,7 @@ package kc_upd_em_pkg;
   localparam int UPD_LANE_IDX_W = $clog2(UPD_LANES);
   localparam int UPD_PLAN_ROWS_W = $clog2(EM_CAND + 1);
   localparam int UPD_BOUND_W = $clog2(CUCKOO_BOUND_MAX + 1);
+  localparam int UPD_LOG_SPACE_W = $clog2(TXN_LOG_DEPTH + 1);
 
   typedef enum logic [3:0] {
     EM_IDLE,
@@ -39,6 +40,7 @@ package kc_upd_em_pkg;
   // stash lookup of the command key
   typedef struct packed {
     logic                   hit;
+    logic                   pending;
     logic                   free;
     logic [EM_RESULT_W-1:0] old_result;
     logic                   old_static;
@@ -55,17 +57,17 @@ package kc_upd_em_pkg;
 
   // decision of a command or outcome of a chain
   typedef struct packed {
-    kc_rcode_e                  code;
-    logic                       change;
-    logic                       stash_del;
-    logic                       stash_add;
-    logic                       count_inc;
-    logic                       count_dec;
-    logic [UPD_PLAN_ROWS_W-1:0] rows;
-    logic [UPD_LANE_IDX_W-1:0]  add_lane;
-    logic [EM_SLOT_IDX_W-1:0]   add_slot;
-    logic                       add_bucket;
-    logic                       log_only;
+    kc_rcode_e                 code;
+    logic                      change;
+    logic                      stash_del;
+    logic                      stash_put;
+    logic                      stash_add;
+    logic                      count_inc;
+    logic                      count_dec;
+    logic [UPD_LANE_IDX_W-1:0] add_lane;
+    logic [EM_SLOT_IDX_W-1:0]  add_slot;
+    logic                      add_bucket;
+    logic                      log_only;
   } kc_upd_em_plan_t;
 
   // row writes of a decision
@@ -74,6 +76,8 @@ package kc_upd_em_pkg;
     logic [EM_SLOT_IDX_W-1:0]           move_from;
     logic [UPD_LANES-1:0][EM_SLOTS-1:0] del_mask;
     logic [UPD_LANES-1:0][EM_SLOTS-1:0] add_mask;
+    logic [UPD_LANES-1:0][EM_SLOTS-1:0] put_mask;
+    logic [UPD_LANES-1:0][EM_SLOTS-1:0] clr_mask;
     logic [UPD_LANES-1:0][EM_SLOTS-1:0] move_to;
   } kc_upd_em_rows_t;
 

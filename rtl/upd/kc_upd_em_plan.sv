@@ -5,18 +5,19 @@ module kc_upd_em_plan
     input logic clk,
     input logic rst_n,
 
-    input kc_upd_em_state_e                     seq_all_state,
-    input kc_upd_em_cmd_t                       em_all_cmd,
-    input logic                                 em_plan_delete,
-    input kc_upd_em_stash_t                     em_plan_stash,
-    input kc_em_row_t                           lanes_all_buf        [UPD_LANES],
-    input logic             [     EM_SLOTS-1:0] lanes_all_err        [UPD_LANES],
-    input logic             [    UPD_LANES-1:0] lanes_all_got,
-    input logic                                 seq_all_mover_wide,
-    input logic                                 seq_plan_chain_enable,
-    input logic                                 seq_all_chain_end,
-    input logic                                 seq_plan_chain_placed,
-    input logic             [EM_SLOT_IDX_W-1:0] seq_plan_home_slot,
+    input kc_upd_em_state_e                       seq_all_state,
+    input kc_upd_em_cmd_t                         em_all_cmd,
+    input logic                                   em_plan_delete,
+    input logic             [UPD_LOG_SPACE_W-1:0] em_plan_log_space,
+    input kc_upd_em_stash_t                       em_plan_stash,
+    input kc_em_row_t                             lanes_all_buf        [UPD_LANES],
+    input logic             [       EM_SLOTS-1:0] lanes_all_err        [UPD_LANES],
+    input logic             [      UPD_LANES-1:0] lanes_all_got,
+    input logic                                   seq_all_mover_wide,
+    input logic                                   seq_plan_chain_enable,
+    input logic                                   seq_all_chain_end,
+    input logic                                   seq_plan_chain_placed,
+    input logic             [  EM_SLOT_IDX_W-1:0] seq_plan_home_slot,
 
     output kc_upd_em_plan_t plan_em_plan,
     output kc_upd_em_rows_t plan_lanes_rows,
@@ -69,7 +70,10 @@ module kc_upd_em_plan
   logic                          dec_change_d;
   logic      [     EM_SLOTS-1:0] dec_del_mask_d  [LANES];
   logic      [     EM_SLOTS-1:0] dec_add_mask_d  [LANES];
+  logic      [     EM_SLOTS-1:0] dec_put_mask_d  [LANES];
+  logic      [     EM_SLOTS-1:0] dec_clr_mask_d  [LANES];
   logic                          dec_stash_del_d;
+  logic                          dec_stash_put_d;
   logic                          dec_stash_add_d;
   logic                          dec_count_inc_d;
   logic                          dec_count_dec_d;
@@ -91,11 +95,13 @@ module kc_upd_em_plan
   logic                          dec_change_q;
   logic      [     EM_SLOTS-1:0] dec_del_mask_q  [LANES];
   logic      [     EM_SLOTS-1:0] dec_add_mask_q  [LANES];
+  logic      [     EM_SLOTS-1:0] dec_put_mask_q  [LANES];
+  logic      [     EM_SLOTS-1:0] dec_clr_mask_q  [LANES];
   logic                          dec_stash_del_q;
+  logic                          dec_stash_put_q;
   logic                          dec_stash_add_q;
   logic                          dec_count_inc_q;
   logic                          dec_count_dec_q;
-  logic      [  PLAN_ROWS_W-1:0] dec_rows_q;
   logic      [   LANE_IDX_W-1:0] dec_add_lane_q;
   logic      [EM_SLOT_IDX_W-1:0] dec_add_slot_q;
   logic      [     EM_SLOTS-1:0] dec_move_to_q   [LANES];
@@ -109,7 +115,7 @@ module kc_upd_em_plan
         logic                       visible;
         logic [EM_KEY_NARROW_W-1:0] key_part;
         visible = !lanes_all_err[l][s] &&
-            entry_visible(lanes_all_buf[l][s].state, lanes_all_buf[l][s].tag, em_all_cmd.parity) &&
+            entry_visible(lanes_all_buf[l][s].state, lanes_all_buf[l][s].tag, !em_all_cmd.parity) &&
             (lanes_all_buf[l][s].gen == ((l < WAY_LANES) ? em_all_cmd.gen_a : em_all_cmd.gen_b));
         key_part = (em_all_cmd.wide && !s[0]) ?
             em_all_cmd.key[EM_KEY_WIDE_W-1:EM_KEY_NARROW_W] : em_all_cmd.key[EM_KEY_NARROW_W-1:0];
@@ -183,6 +189,9 @@ module kc_upd_em_plan
     logic                   identical;
     logic                   place;
     logic                   delete_hit;
+    logic                   hit_pending;
+    logic                   rewrite;
+    logic                   chain_want;
 
     bucket_hit = 1'b0;
     hit_lane   = '0;
@@ -196,11 +205,13 @@ module kc_upd_em_plan
 
     old_result = em_plan_stash.old_result;
     old_static = em_plan_stash.old_static;
+    hit_pending = em_plan_stash.pending;
     if (bucket_hit) begin
       for (int s = EM_SLOTS - 1; s >= 0; s--) begin
         if (cmp_hit_q[hit_lane][s]) begin
-          old_result = lanes_all_buf[hit_lane][s].result;
-          old_static = lanes_all_buf[hit_lane][s].is_static;
+          old_result  = lanes_all_buf[hit_lane][s].result;
+          old_static  = lanes_all_buf[hit_lane][s].is_static;
+          hit_pending = (lanes_all_buf[hit_lane][s].state == ST_PEND_ADD);
         end
       end
     end
@@ -209,12 +220,14 @@ module kc_upd_em_plan
     dec_code_d = RC_OK;
     dec_change_d = 1'b0;
     dec_stash_del_d = 1'b0;
+    dec_stash_put_d = 1'b0;
     dec_stash_add_d = 1'b0;
     dec_count_inc_d = 1'b0;
     dec_count_dec_d = 1'b0;
     place = 1'b0;
     delete_hit = 1'b0;
-    dec_chain_d = 1'b0;
+    rewrite = 1'b0;
+    chain_want = 1'b0;
     if (cmp_err_q) begin
       dec_code_d = RC_UNCORRECTABLE;
     end else if (em_plan_delete) begin
@@ -225,6 +238,10 @@ module kc_upd_em_plan
       end else begin
         dec_code_d = RC_NOT_FOUND;
       end
+    end else if (found && hit_pending && !identical) begin
+      // a pending-add of the open transaction is rewritten where it is
+      dec_change_d = 1'b1;
+      rewrite      = 1'b1;
     end else if (!(found && identical)) begin
       if (fit_valid || em_plan_stash.free) begin
         dec_change_d    = 1'b1;
@@ -234,10 +251,11 @@ module kc_upd_em_plan
       end else begin
         dec_code_d = RC_TABLE_FULL;
       end
-      dec_chain_d = !found && !fit_valid && seq_plan_chain_enable;
+      chain_want = !found && !fit_valid && seq_plan_chain_enable;
     end
 
     dec_stash_del_d = delete_hit && !bucket_hit;
+    dec_stash_put_d = rewrite && !bucket_hit;
     dec_stash_add_d = place && !fit_valid;
     dec_add_lane_d  = fit_lane;
     dec_move_from_d = fit_move_from;
@@ -249,11 +267,26 @@ module kc_upd_em_plan
     end
     dec_rows_d = '0;
     for (int l = 0; l < LANES; l++) begin
-      dec_del_mask_d[l] = (delete_hit && bucket_hit && (hit_lane == LANE_IDX_W'(l))) ?
+      logic hit_here;
+      hit_here = bucket_hit && (hit_lane == LANE_IDX_W'(l));
+      dec_del_mask_d[l] = (delete_hit && hit_here && !hit_pending) ?
           first_entry(cmp_hit_q[l], em_all_cmd.wide) : '0;
+      dec_clr_mask_d[l] = (delete_hit && hit_here && hit_pending) ?
+          first_entry(cmp_hit_q[l], em_all_cmd.wide) : '0;
+      dec_put_mask_d[l] = (rewrite && hit_here) ? first_entry(cmp_hit_q[l], em_all_cmd.wide) : '0;
       dec_add_mask_d[l] = (place && fit_valid && (fit_lane == LANE_IDX_W'(l))) ? fit_mask : '0;
       dec_move_to_d[l] = (place && fit_valid && (fit_lane == LANE_IDX_W'(l))) ? fit_move_to : '0;
       dec_rows_d = dec_rows_d + PLAN_ROWS_W'(|(dec_del_mask_d[l] | dec_add_mask_d[l]));
+    end
+
+    // every row that gets a new pending slot takes a log row, and a chain keeps one for its home row
+    dec_chain_d = chain_want && (em_plan_log_space != '0);
+    if ((chain_want && (em_plan_log_space == '0)) ||
+        (UPD_LOG_SPACE_W'(dec_rows_d) > em_plan_log_space)) begin
+      dec_code_d      = RC_TXN_TOO_LARGE;
+      dec_change_d    = 1'b0;
+      dec_count_inc_d = 1'b0;
+      dec_count_dec_d = 1'b0;
     end
   end
 
@@ -262,10 +295,10 @@ module kc_upd_em_plan
       dec_code_q      <= RC_OK;
       dec_change_q    <= 1'b0;
       dec_stash_del_q <= 1'b0;
+      dec_stash_put_q <= 1'b0;
       dec_stash_add_q <= 1'b0;
       dec_count_inc_q <= 1'b0;
       dec_count_dec_q <= 1'b0;
-      dec_rows_q      <= '0;
       dec_add_lane_q  <= '0;
       dec_add_slot_q  <= '0;
       dec_move_from_q <= '0;
@@ -273,6 +306,8 @@ module kc_upd_em_plan
       for (int l = 0; l < LANES; l++) begin
         dec_del_mask_q[l] <= '0;
         dec_add_mask_q[l] <= '0;
+        dec_put_mask_q[l] <= '0;
+        dec_clr_mask_q[l] <= '0;
         dec_move_to_q[l]  <= '0;
       end
     end else if (seq_all_chain_end) begin
@@ -280,16 +315,18 @@ module kc_upd_em_plan
       dec_code_q      <= (seq_plan_chain_placed || em_plan_stash.free) ? RC_OK : RC_CHAIN_TOO_LONG;
       dec_change_q    <= seq_plan_chain_placed || em_plan_stash.free;
       dec_stash_del_q <= 1'b0;
+      dec_stash_put_q <= 1'b0;
       dec_stash_add_q <= !seq_plan_chain_placed && em_plan_stash.free;
       dec_count_inc_q <= seq_plan_chain_placed || em_plan_stash.free;
       dec_count_dec_q <= 1'b0;
-      dec_rows_q      <= PLAN_ROWS_W'(seq_plan_chain_placed);
       dec_add_lane_q  <= '0;
       dec_add_slot_q  <= seq_plan_home_slot;
       dec_log_only_q  <= seq_plan_chain_placed;
       for (int l = 0; l < LANES; l++) begin
         dec_del_mask_q[l] <= '0;
         dec_add_mask_q[l] <= '0;
+        dec_put_mask_q[l] <= '0;
+        dec_clr_mask_q[l] <= '0;
         dec_move_to_q[l]  <= '0;
       end
     end else if (seq_all_state == EM_DECIDE) begin
@@ -299,14 +336,16 @@ module kc_upd_em_plan
       dec_code_q      <= dec_code_d;
       dec_change_q    <= dec_change_d;
       dec_stash_del_q <= dec_stash_del_d;
+      dec_stash_put_q <= dec_stash_put_d;
       dec_stash_add_q <= dec_stash_add_d;
       dec_count_inc_q <= dec_count_inc_d;
       dec_count_dec_q <= dec_count_dec_d;
-      dec_rows_q      <= dec_rows_d;
       dec_add_lane_q  <= dec_add_lane_d;
       dec_add_slot_q  <= dec_add_slot_d;
       dec_del_mask_q  <= dec_del_mask_d;
       dec_add_mask_q  <= dec_add_mask_d;
+      dec_put_mask_q  <= dec_put_mask_d;
+      dec_clr_mask_q  <= dec_clr_mask_d;
     end
   end
 
@@ -315,10 +354,10 @@ module kc_upd_em_plan
     plan_em_plan.code         = dec_code_q;
     plan_em_plan.change       = dec_change_q;
     plan_em_plan.stash_del    = dec_stash_del_q;
+    plan_em_plan.stash_put    = dec_stash_put_q;
     plan_em_plan.stash_add    = dec_stash_add_q;
     plan_em_plan.count_inc    = dec_count_inc_q;
     plan_em_plan.count_dec    = dec_count_dec_q;
-    plan_em_plan.rows         = dec_rows_q;
     plan_em_plan.add_lane     = dec_add_lane_q;
     plan_em_plan.add_slot     = dec_add_slot_q;
     plan_em_plan.add_bucket   = |dec_add_mask_q[dec_add_lane_q];
@@ -329,6 +368,8 @@ module kc_upd_em_plan
     for (int l = 0; l < LANES; l++) begin
       plan_lanes_rows.del_mask[l] = dec_del_mask_q[l];
       plan_lanes_rows.add_mask[l] = dec_add_mask_q[l];
+      plan_lanes_rows.put_mask[l] = dec_put_mask_q[l];
+      plan_lanes_rows.clr_mask[l] = dec_clr_mask_q[l];
       plan_lanes_rows.move_to[l]  = dec_move_to_q[l];
     end
   end

@@ -1,19 +1,25 @@
 --top-module kc_upd_em_tb
 rtl/common/kc_pkg.sv
+rtl/common/kc_sram_1r1w.sv
 rtl/em/kc_em_crc.sv
 rtl/upd/kc_upd_em_pkg.sv
+rtl/upd/kc_upd_cmd_pkg.sv
 rtl/upd/kc_upd_cuckoo.sv
 rtl/upd/kc_upd_em_seq.sv
 rtl/upd/kc_upd_em_plan.sv
 rtl/upd/kc_upd_em_lanes.sv
 rtl/upd/kc_upd_em.sv
 rtl/upd/kc_upd_rehash.sv
+rtl/upd/kc_upd_cmd.sv
+rtl/upd/kc_upd_txn.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/chk/kc_upd_ctrl_chk.sv
+rtl/chk/kc_upd_txn_chk.sv
 rtl/chk/kc_upd_em_chk.sv
 rtl/chk/kc_upd_rehash_chk.sv
 rtl/chk/kc_upd_bind.sv
 dv/unit/upd_em/kc_upd_em_tb_pkg.sv
 dv/unit/upd_em/kc_upd_em_tb_mem.sv
 dv/unit/upd_em/kc_upd_em_tb_stash.sv
+dv/unit/upd_em/kc_upd_em_tb_engine.sv
 dv/unit/upd_em/kc_upd_em_tb.sv

@@ -1,6 +1,7 @@
 module kc_upd_em_tb;
 
   import kc_pkg::*;
+  import kc_upd_cmd_pkg::*;
   import kc_upd_em_tb_pkg::*;
 
   import "DPI-C" function void exit(input int code);
@@ -19,133 +20,175 @@ module kc_upd_em_tb;
     logic           wide;
   } tb_clear_t;
 
-  logic                                                clk;
-  logic                                                rst_n;
-  logic                                                init_done;
+  logic clk;
+  logic rst_n;
+  logic init_done;
 
-  logic                                                cmd_valid;
-  logic                                                cmd_ready;
-  logic            [                  AXIS_DATA_W-1:0] cmd_data;
-  logic                                                cmd_last;
+  logic cmd_valid;
+  logic cmd_ready;
+  logic [AXIS_DATA_W-1:0] cmd_data;
+  logic cmd_last;
 
-  logic                                                rcpt_valid;
-  logic                                                rcpt_ready;
-  logic            [                  AXIS_DATA_W-1:0] rcpt_data;
-  logic                                                rcpt_last;
-  logic            [$clog2(RCPT_FIFO_DEPTH + 1) - 1:0] rcpt_space;
+  logic rcpt_valid;
+  logic rcpt_ready;
+  logic [AXIS_DATA_W-1:0] rcpt_data;
+  logic rcpt_last;
+  logic [$clog2(RCPT_FIFO_DEPTH + 1) - 1:0] rcpt_space;
 
-  logic            [                      EPOCH_W-1:0] epoch;
-  logic            [                              1:0] seed_we;
-  logic            [                       SEED_W-1:0] seed_wdata;
-  logic            [                              6:0] cuckoo_bound;
-  logic            [                       SEED_W-1:0] seed_a;
-  logic            [                       SEED_W-1:0] seed_b;
-  logic                                                gen_a;
-  logic                                                gen_b;
-  logic                                                rehash_active;
-  logic                                                rehash_way;
-  logic            [                       SEED_W-1:0] rehash_seed;
-  logic            [                     EM_ROW_W-1:0] rehash_cursor;
+  logic [EPOCH_W-1:0] epoch;
+  logic [1:0] seed_we;
+  logic [SEED_W-1:0] seed_wdata;
+  logic [6:0] cuckoo_bound;
+  logic [SEED_W-1:0] seed_a;
+  logic [SEED_W-1:0] seed_b;
+  logic gen_a;
+  logic gen_b;
+  logic rehash_active;
+  logic rehash_way;
+  logic [SEED_W-1:0] rehash_seed;
+  logic [EM_ROW_W-1:0] rehash_cursor;
 
-  logic                                                mnt_req            [EM_BANKS];
-  logic                                                mnt_write          [EM_BANKS];
-  logic            [                     EM_ROW_W-1:0] mnt_row            [EM_BANKS];
-  logic            [                     EM_SLOTS-1:0] mnt_wmask          [EM_BANKS];
-  kc_em_row_t                                          mnt_wdata          [EM_BANKS];
-  logic                                                mnt_gnt            [EM_BANKS];
-  logic                                                mnt_rvalid         [EM_BANKS];
-  kc_em_row_t                                          mnt_rdata          [EM_BANKS];
-  logic            [                     EM_SLOTS-1:0] mnt_rerr           [EM_BANKS];
-  logic                                                mnt_wdone          [EM_BANKS];
+  logic mnt_req[EM_BANKS];
+  logic mnt_write[EM_BANKS];
+  logic [EM_ROW_W-1:0] mnt_row[EM_BANKS];
+  logic [EM_SLOTS-1:0] mnt_wmask[EM_BANKS];
+  kc_em_row_t mnt_wdata[EM_BANKS];
+  logic mnt_gnt[EM_BANKS];
+  logic mnt_rvalid[EM_BANKS];
+  kc_em_row_t mnt_rdata[EM_BANKS];
+  logic [EM_SLOTS-1:0] mnt_rerr[EM_BANKS];
+  logic mnt_wdone[EM_BANKS];
 
-  logic                                                stash_we;
-  logic            [                  STASH_IDX_W-1:0] stash_idx;
-  kc_stash_entry_t                                     stash_entry;
-  logic                                                stash_settle;
-  logic                                                stash_abort;
-  kc_stash_entry_t                                     stash_entries      [ STASH_N];
+  logic stash_we;
+  logic [STASH_IDX_W-1:0] stash_idx;
+  kc_stash_entry_t stash_entry;
+  logic stash_settle;
+  logic stash_abort;
+  kc_stash_entry_t stash_entries[STASH_N];
 
-  logic                                                clr_valid;
-  kc_em_hit_loc_t                                      clr_loc;
-  logic                                                clr_wide;
+  logic clr_valid;
+  kc_em_hit_loc_t clr_loc;
+  logic clr_wide;
 
-  logic                                                busy;
-  logic                                                rehash_paused;
-  logic                                                txn_open;
-  logic            [                             15:0] em_count;
-  logic                                                evt_command;
-  logic            [                      RCODE_N-1:0] evt_receipt_code;
-  logic                                                evt_commit;
-  logic                                                evt_abort;
+  logic busy;
+  logic rehash_paused;
+  logic txn_open;
+  logic [15:0] em_count;
+  logic evt_command;
+  logic [RCODE_N-1:0] evt_receipt_code;
+  logic evt_commit;
+  logic evt_abort;
+
+  // lpm and acl engine ports, to scripted engines that the engine phase switches on
+  logic lpm_on;
+  logic acl_on;
+  logic lpm_done;
+  kc_rcode_e lpm_code;
+  logic lpm_change;
+  logic lpm_log_valid;
+  kc_txn_row_t lpm_log_row;
+  logic lpm_settle_ready;
+  logic lpm_settle_idle;
+  logic acl_done;
+  kc_rcode_e acl_code;
+  logic acl_change;
+  logic acl_log_valid;
+  kc_txn_row_t acl_log_row;
+  logic acl_settle_ready;
+  logic acl_settle_idle;
+  logic lpm_start;
+  logic acl_start;
+  kc_cmd_hdr_t all_hdr;
+  logic [CMD_BEATS_MAX-1:0][AXIS_DATA_W-1:0] all_beats;
+  logic all_parity;
+  logic [LOG_SPACE_W-1:0] all_log_space;
+  logic lpm_settle_valid;
+  logic acl_settle_valid;
+  logic all_settle_abort;
+  kc_txn_row_t all_settle_row;
+  logic all_txn_settle;
+  logic all_txn_abort;
 
   // test state
-  tb_model                                             model;
-  tb_rng                                               stim_rng;
-  tb_rng                                               bp_rng;
-  tb_beat_t                                            beat_q             [       $];
-  tb_expect                                            exp_q              [       $];
-  tb_clear_t                                           clear_q            [       $];
-  logic            [                EM_KEY_WIDE_W-1:0] pool_key           [       $];
-  bit                                                  pool_wide          [       $];
-  logic            [                      EPOCH_W-1:0] epoch_hist         [ HISTORY];
+  tb_model model;
+  tb_rng stim_rng;
+  tb_rng bp_rng;
+  tb_beat_t beat_q[$];
+  tb_expect exp_q[$];
+  tb_clear_t clear_q[$];
+  logic [EM_KEY_WIDE_W-1:0] pool_key[$];
+  bit pool_wide[$];
+  logic [EPOCH_W-1:0] epoch_hist[HISTORY];
 
-  int unsigned                                         pass_count;
-  int unsigned                                         fail_count;
-  int unsigned                                         issued;
-  int unsigned                                         received;
-  int unsigned                                         commits_expected;
-  int unsigned                                         code_expected      [ RCODE_N];
-  int unsigned                                         command_events;
-  int unsigned                                         commit_events;
-  int unsigned                                         code_events        [ RCODE_N];
-  int unsigned                                         mem_write_mark;
-  int unsigned                                         stash_write_mark;
-  int unsigned                                         stash_settle_mark;
-  int unsigned                                         cycle;
-  int unsigned                                         seen_stash_add;
-  int unsigned                                         seen_wide_add;
-  int unsigned                                         seen_narrow_add;
-  int unsigned                                         seen_modify;
-  int unsigned                                         seen_stash_old;
-  int unsigned                                         seen_two_rows;
-  int unsigned                                         seen_same_row;
-  int unsigned                                         seen_identical;
-  int unsigned                                         seen_other_lane;
-  int unsigned                                         seen_chain;
-  int unsigned                                         seen_chain_moves;
-  int unsigned                                         seen_rollback;
-  int unsigned                                         seen_compact;
-  int unsigned                                         seen_too_long;
-  int unsigned                                         move_checks;
-  bit                                                  seen_bad           [string];
-  bit                                                  inactive_ok;
-  bit                                                  rh_phase;
-  bit                                                  rh_watch;
-  int unsigned                                         yield_seen;
-  int                                                  yield_cursor;
-  bit                                                  yield_active;
-  int unsigned                                         rh_clear_events;
-  int unsigned                                         rh_notices_ok;
-  int unsigned                                         rh_notices_full;
-  int unsigned                                         rh_watch_checks;
-  int unsigned                                         rh_moved_cmds;
-  int unsigned                                         rh_freeing_deletes;
-  int unsigned                                         rh_unmoved_cmds;
-  bit                                                  rh_watch_ok;
-  logic            [                             31:0] crc_cache          [tb_key_t];
-  logic            [                             95:0] mix_cache          [tb_key_t];
-  logic            [                             95:0] mix_seeds;
-  bit                                                  stream_ok;
-  logic                                                rcpt_valid_prev;
-  logic                                                rcpt_ready_prev;
-  logic            [                  AXIS_DATA_W-1:0] rcpt_data_prev;
-  logic            [$clog2(RCPT_FIFO_DEPTH + 1) - 1:0] rcpt_space_prev;
-  logic            [                             15:0] cookie;
+  int unsigned pass_count;
+  int unsigned fail_count;
+  int unsigned issued;
+  int unsigned received;
+  int unsigned commits_expected;
+  int unsigned code_expected[RCODE_N];
+  int unsigned command_events;
+  int unsigned commit_events;
+  int unsigned code_events[RCODE_N];
+  int unsigned mem_write_mark;
+  int unsigned stash_write_mark;
+  int unsigned stash_settle_mark;
+  int unsigned stash_abort_mark;
+  int unsigned aborts_expected;
+  int unsigned abort_events;
+  int unsigned seen_txn_commit;
+  int unsigned seen_txn_abort;
+  int unsigned seen_aon_aborted;
+  int unsigned seen_rewrite;
+  int unsigned seen_stash_rewrite;
+  int unsigned seen_clear_pending;
+  int unsigned seen_readd;
+  int unsigned seen_txn_too_large;
+  int unsigned seen_txn_chain;
+  int unsigned cycle;
+  int unsigned seen_stash_add;
+  int unsigned seen_wide_add;
+  int unsigned seen_narrow_add;
+  int unsigned seen_modify;
+  int unsigned seen_stash_old;
+  int unsigned seen_two_rows;
+  int unsigned seen_same_row;
+  int unsigned seen_identical;
+  int unsigned seen_other_lane;
+  int unsigned seen_chain;
+  int unsigned seen_chain_moves;
+  int unsigned seen_rollback;
+  int unsigned seen_compact;
+  int unsigned seen_too_long;
+  int unsigned move_checks;
+  bit seen_bad[string];
+  bit inactive_ok;
+  bit rh_phase;
+  bit rh_watch;
+  int unsigned yield_seen;
+  int yield_cursor;
+  bit yield_active;
+  int unsigned rh_clear_events;
+  int unsigned rh_notices_ok;
+  int unsigned rh_notices_full;
+  int unsigned rh_watch_checks;
+  int unsigned rh_moved_cmds;
+  int unsigned rh_freeing_deletes;
+  int unsigned rh_unmoved_cmds;
+  bit rh_watch_ok;
+  logic [31:0] crc_cache[tb_key_t];
+  logic [95:0] mix_cache[tb_key_t];
+  logic [95:0] mix_seeds;
+  bit stream_ok;
+  logic rcpt_valid_prev;
+  logic rcpt_ready_prev;
+  logic [AXIS_DATA_W-1:0] rcpt_data_prev;
+  logic [$clog2(RCPT_FIFO_DEPTH + 1) - 1:0] rcpt_space_prev;
+  logic [15:0] cookie;
 
-  int unsigned                                         valid_percent;
-  int unsigned                                         ready_percent;
-  int unsigned                                         space_zero_percent;
-  int unsigned                                         grant_percent;
+  int unsigned valid_percent;
+  int unsigned ready_percent;
+  int unsigned space_zero_percent;
+  int unsigned grant_percent;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -156,6 +199,8 @@ module kc_upd_em_tb;
       .clk                   (clk),
       .rst_n                 (rst_n),
       .tmem_all_init_done    (init_done),
+      .lpm_present           (lpm_on),
+      .acl_present           (acl_on),
       .cmd_upd_valid         (cmd_valid),
       .cmd_upd_ready         (cmd_ready),
       .cmd_upd_data          (cmd_data),
@@ -196,6 +241,32 @@ module kc_upd_em_tb;
       .upd_hitmem_clr_valid  (clr_valid),
       .upd_hitmem_clr_loc    (clr_loc),
       .upd_hitmem_clr_wide   (clr_wide),
+      .ctrl_lpm_start        (lpm_start),
+      .ctrl_acl_start        (acl_start),
+      .ctrl_all_hdr          (all_hdr),
+      .ctrl_all_beats        (all_beats),
+      .ctrl_all_parity       (all_parity),
+      .ctrl_all_log_space    (all_log_space),
+      .lpm_ctrl_done         (lpm_done),
+      .lpm_ctrl_code         (lpm_code),
+      .lpm_ctrl_change       (lpm_change),
+      .lpm_ctrl_log_valid    (lpm_log_valid),
+      .lpm_ctrl_log_row      (lpm_log_row),
+      .acl_ctrl_done         (acl_done),
+      .acl_ctrl_code         (acl_code),
+      .acl_ctrl_change       (acl_change),
+      .acl_ctrl_log_valid    (acl_log_valid),
+      .acl_ctrl_log_row      (acl_log_row),
+      .ctrl_lpm_settle_valid (lpm_settle_valid),
+      .ctrl_acl_settle_valid (acl_settle_valid),
+      .ctrl_all_settle_abort (all_settle_abort),
+      .ctrl_all_settle_row   (all_settle_row),
+      .lpm_ctrl_settle_ready (lpm_settle_ready),
+      .lpm_ctrl_settle_idle  (lpm_settle_idle),
+      .acl_ctrl_settle_ready (acl_settle_ready),
+      .acl_ctrl_settle_idle  (acl_settle_idle),
+      .ctrl_all_txn_settle   (all_txn_settle),
+      .ctrl_all_txn_abort    (all_txn_abort),
       .upd_host_busy         (busy),
       .upd_host_rehash_paused(rehash_paused),
       .upd_host_txn_open     (txn_open),
@@ -222,6 +293,50 @@ module kc_upd_em_tb;
       .tmem_upd_em_mnt_rdata (mnt_rdata),
       .tmem_upd_em_mnt_rerr  (mnt_rerr),
       .tmem_upd_em_mnt_wdone (mnt_wdone)
+  );
+
+  kc_upd_em_tb_engine #(
+      .SEED(SEED + 3)
+  ) u_lpm (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_x_start         (lpm_start),
+      .ctrl_all_hdr         (all_hdr),
+      .ctrl_all_beats       (all_beats),
+      .ctrl_all_parity      (all_parity),
+      .ctrl_all_log_space   (all_log_space),
+      .x_ctrl_done          (lpm_done),
+      .x_ctrl_code          (lpm_code),
+      .x_ctrl_change        (lpm_change),
+      .x_ctrl_log_valid     (lpm_log_valid),
+      .x_ctrl_log_row       (lpm_log_row),
+      .ctrl_x_settle_valid  (lpm_settle_valid),
+      .ctrl_all_settle_abort(all_settle_abort),
+      .ctrl_all_settle_row  (all_settle_row),
+      .x_ctrl_settle_ready  (lpm_settle_ready),
+      .x_ctrl_settle_idle   (lpm_settle_idle)
+  );
+
+  kc_upd_em_tb_engine #(
+      .SEED(SEED + 4)
+  ) u_acl (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_x_start         (acl_start),
+      .ctrl_all_hdr         (all_hdr),
+      .ctrl_all_beats       (all_beats),
+      .ctrl_all_parity      (all_parity),
+      .ctrl_all_log_space   (all_log_space),
+      .x_ctrl_done          (acl_done),
+      .x_ctrl_code          (acl_code),
+      .x_ctrl_change        (acl_change),
+      .x_ctrl_log_valid     (acl_log_valid),
+      .x_ctrl_log_row       (acl_log_row),
+      .ctrl_x_settle_valid  (acl_settle_valid),
+      .ctrl_all_settle_abort(all_settle_abort),
+      .ctrl_all_settle_row  (all_settle_row),
+      .x_ctrl_settle_ready  (acl_settle_ready),
+      .x_ctrl_settle_idle   (acl_settle_idle)
   );
 
   kc_upd_em_tb_stash u_stash (
@@ -440,12 +555,68 @@ module kc_upd_em_tb;
     end
   endfunction
 
+  // what the scripted engines saw at their start, and the rows they were given to settle
+  function automatic void check_engines(tb_expect e);
+    bit ok;
+    ok = 1'b1;
+    if (e.engine) begin
+      bit acl;
+      int unsigned n;
+      acl = e.cmd.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE, OP_ACL_GROUP};
+      n   = acl ? u_acl.start_hdr.size() : u_lpm.start_hdr.size();
+      if ((n != 1) || ((acl ? u_lpm.start_hdr.size() : u_acl.start_hdr.size()) != 0)) begin
+        ok = 1'b0;
+      end else begin
+        kc_cmd_hdr_t hdr;
+        logic [CMD_BEATS_MAX-1:0][AXIS_DATA_W-1:0] beats;
+        bit parity;
+        int unsigned space;
+        hdr = acl ? u_acl.start_hdr.pop_front() : u_lpm.start_hdr.pop_front();
+        beats = acl ? u_acl.start_beats.pop_front() : u_lpm.start_beats.pop_front();
+        parity = acl ? u_acl.start_parity.pop_front() : u_lpm.start_parity.pop_front();
+        space = acl ? u_acl.start_space.pop_front() : u_lpm.start_space.pop_front();
+        ok = (hdr == kc_cmd_hdr_t'(e.cmd.beats[0][AXIS_DATA_W-1:0])) &&
+            (parity == !e.epoch_before[0]) && (space == e.space_before);
+        for (int i = 1; i < e.cmd.beats.size(); i++) begin
+          if (beats[i-1] != e.cmd.beats[i][AXIS_DATA_W-1:0]) ok = 1'b0;
+        end
+      end
+    end else begin
+      ok = (u_lpm.start_hdr.size() == 0) && (u_acl.start_hdr.size() == 0);
+    end
+    check(ok, $sformatf("%s cookie %h: engine start", e.cmd.label, e.cmd.cookie));
+
+    // rows in log order, each to the engine of its table, with the settle or abort flag
+    ok = 1'b1;
+    foreach (e.eng_rows[i]) begin
+      bit acl;
+      acl = (e.eng_rows[i].table_id == TBL_ACL);
+      if ((acl ? u_acl.settled.size() : u_lpm.settled.size()) == 0) begin
+        ok = 1'b0;
+      end else begin
+        tb_settled_t got;
+        got = acl ? u_acl.settled.pop_front() : u_lpm.settled.pop_front();
+        if ((got.row != e.eng_rows[i]) || (got.abort != e.eng_abort)) ok = 1'b0;
+      end
+    end
+    ok = ok && (u_lpm.settled.size() == 0) && (u_acl.settled.size() == 0);
+    u_lpm.settled.delete();
+    u_acl.settled.delete();
+    check(ok, $sformatf(
+          "%s cookie %h: %0d engine rows settled or aborted",
+          e.cmd.label,
+          e.cmd.cookie,
+          e.eng_rows.size()
+          ));
+  endfunction
+
   function automatic void check_receipt();
     kc_rcpt_hdr_t hdr;
     tb_expect     e;
     int unsigned  mem_writes;
     int unsigned  stash_writes;
     int unsigned  stash_settles;
+    int unsigned  stash_aborts;
     bit           rows_ok;
     bit           stash_ok;
     hdr = kc_rcpt_hdr_t'(rcpt_data);
@@ -482,6 +653,8 @@ module kc_upd_em_tb;
     mem_writes        = u_mem.write_count - mem_write_mark;
     stash_writes      = u_stash.write_count - stash_write_mark;
     stash_settles     = u_stash.settle_count - stash_settle_mark;
+    stash_aborts      = u_stash.abort_count - stash_abort_mark;
+    stash_abort_mark  = u_stash.abort_count;
     mem_write_mark    = u_mem.write_count;
     stash_write_mark  = u_stash.write_count;
     stash_settle_mark = u_stash.settle_count;
@@ -494,15 +667,23 @@ module kc_upd_em_tb;
             e.row_writes
             ));
     end
-    check((stash_writes == e.stash_writes) && (stash_settles == (e.commit ? 1 : 0)), $sformatf(
-          "%s cookie %h: %0d stash writes and %0d settles, expected %0d and %0d",
-          e.cmd.label,
-          e.cmd.cookie,
-          stash_writes,
-          stash_settles,
-          e.stash_writes,
-          e.commit ? 1 : 0
-          ));
+    check(
+        (stash_writes == e.stash_writes) && (stash_settles == (e.commit ? 1 : 0)) &&
+              (stash_aborts == (e.aborted ? 1 : 0)),
+        $sformatf(
+        "%s cookie %h: %0d stash writes, %0d settles and %0d aborts, expected %0d, %0d and %0d",
+        e.cmd.label,
+        e.cmd.cookie,
+        stash_writes,
+        stash_settles,
+        stash_aborts,
+        e.stash_writes,
+        e.commit ? 1 : 0,
+        e.aborted ? 1 : 0
+        ));
+    check_engines(e);
+    check(txn_open == e.open_after, $sformatf(
+          "%s cookie %h: txn_open %0d", e.cmd.label, e.cmd.cookie, txn_open));
 
     // hit and age clear of the new location
     if (e.placed) begin
@@ -767,10 +948,10 @@ module kc_upd_em_tb;
     if (rst_n) begin
       if (evt_command) command_events++;
       if (evt_commit) commit_events++;
+      if (evt_abort) abort_events++;
       for (int c = 0; c < RCODE_N; c++) begin
         if (evt_receipt_code[c]) code_events[c]++;
       end
-      if (evt_abort || stash_abort) inactive_ok = 1'b0;
       if (!rh_phase && (rehash_active || gen_a || gen_b)) inactive_ok = 1'b0;
       if (u_dut.yield_go) begin
         yield_seen++;
@@ -823,6 +1004,16 @@ module kc_upd_em_tb;
     issued++;
     code_expected[e.code]++;
     if (e.commit) commits_expected++;
+    if (e.aborted) aborts_expected++;
+    if (e.commit && e.in_txn) seen_txn_commit++;
+    if (e.aborted && (e.code == RC_OK)) seen_txn_abort++;
+    if (e.aborted && (e.code == RC_ABORTED)) seen_aon_aborted++;
+    if (e.rewrite && !e.old_in_stash) seen_rewrite++;
+    if (e.rewrite && e.old_in_stash) seen_stash_rewrite++;
+    if (e.clear_pending) seen_clear_pending++;
+    if (e.readd && e.placed) seen_readd++;
+    if (e.in_txn && (e.code == RC_TXN_TOO_LARGE)) seen_txn_too_large++;
+    if (e.in_txn && e.chain && e.placed) seen_txn_chain++;
 
     // scenario tallies
     if (cmd.malformed) seen_bad[cmd.label] = 1'b1;
@@ -944,7 +1135,7 @@ module kc_upd_em_tb;
     model.slot[b][r][s+1].gen = gen;
     u_mem.slots[b][r][s] = model.slot[b][r][s];
     u_mem.slots[b][r][s+1] = model.slot[b][r][s+1];
-    if (!gen) model.filler[{1'b1, key}] = value;
+    if (gen == way_gen(b)) model.filler[{1'b1, key}] = value;
   endfunction
 
   function automatic kc_em_slot_t near_slot(logic [EM_KEY_NARROW_W-1:0] key, logic gen);
@@ -982,7 +1173,10 @@ module kc_upd_em_tb;
       int s;
       s = int'(stim_rng.below(EM_SLOTS));
       if (model.slot[b][r][s].state == ST_EMPTY) begin
-        bd_slot(b, r, s, filler_slot());
+        kc_em_slot_t f;
+        f = filler_slot();
+        f.gen = way_gen(b);
+        bd_slot(b, r, s, f);
         used++;
       end
     end
@@ -998,8 +1192,8 @@ module kc_upd_em_tb;
     return k;
   endfunction
 
-  // malformed commands
-  function automatic tb_cmd bad_cmd(int kind);
+  // malformed commands; inside a transaction COMMIT and ABORT are not malformed
+  function automatic tb_cmd bad_cmd(int kind, bit in_txn = 1'b0);
     tb_cmd c;
     logic [7:0] op;
     bit wide;
@@ -1036,10 +1230,19 @@ module kc_upd_em_tb;
         c.label = "unsupported opcode";
         op = later[stim_rng.below(11)];
         n = int'(stim_rng.below(5));
+        // a BEGIN of one beat would open a transaction
+        if ((op == OP_BEGIN) && (n == 0)) n = 1;
+        if (in_txn && ((op == OP_COMMIT) || (op == OP_ABORT))) op = OP_AUDIT;
+        // with the scripted engines on, the right beat count would make a good command
+        if (model.lpm_present && (int'(kc_upd_cmd_beats(kc_opcode_e'(op), c.flags[0])) == n + 1))
+          n++;
       end
       2: begin
         c.label = "unknown opcode";
-        do op = 8'(stim_rng.next()); while ((op == OP_EM_INSERT) || (op == OP_EM_DELETE));
+        do
+        op = 8'(stim_rng.next());
+        while ((op == OP_EM_INSERT) || (op == OP_EM_DELETE) || (op == OP_REHASH) ||
+               ((op >= OP_BEGIN) && (op <= OP_ABORT)));
         n = int'(stim_rng.below(4));
       end
       3: begin
@@ -1325,23 +1528,30 @@ module kc_upd_em_tb;
     wait_cycles(1);
   endtask
 
-  // a full row of fillers, each pair wide or two narrow ones
+  // a full row of fillers of the way's generation, each pair wide or two narrow ones
   function automatic void fill_row_mixed(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r);
     for (int p = 0; p < EM_SLOTS; p += 2) begin
       if ((model.slot[b][r][p].state != ST_EMPTY) || (model.slot[b][r][p+1].state != ST_EMPTY)) begin
         for (int s = p; s < p + 2; s++) begin
-          if (model.slot[b][r][s].state == ST_EMPTY) bd_slot(b, r, s, filler_slot());
+          if (model.slot[b][r][s].state == ST_EMPTY) bd_slot(b, r, s, gen_filler(b));
         end
       end else if (stim_rng.chance(50)) begin
         logic [EM_KEY_WIDE_W-1:0] k;
         k = stim_rng.key(1'b1);
         k[143:136] = FILLER_TOP;
-        bd_pair(b, r, p, k, 1'b0);
+        bd_pair(b, r, p, k, way_gen(b));
       end else begin
-        bd_slot(b, r, p, filler_slot());
-        bd_slot(b, r, p + 1, filler_slot());
+        bd_slot(b, r, p, gen_filler(b));
+        bd_slot(b, r, p + 1, gen_filler(b));
       end
     end
+  endfunction
+
+  function automatic kc_em_slot_t gen_filler(logic [EM_BANK_IDX_W-1:0] b);
+    kc_em_slot_t f;
+    f = filler_slot();
+    f.gen = way_gen(b);
+    return f;
   endfunction
 
   // every entry of a row, with its key
@@ -1993,6 +2203,369 @@ module kc_upd_em_tb;
         model.rh_undone, rh_freeing_deletes, rh_watch_checks);
   endtask
 
+  function automatic tb_cmd txn_cmd(kc_opcode_e op, bit aon = 1'b0);
+    tb_cmd c;
+    c = new();
+    c.build_txn(op, aon, next_cookie());
+    return c;
+  endfunction
+
+  // a live key that sits in a bucket, or -1
+  function automatic int pick_live(bit in_bucket);
+    int pick;
+    pick = find_bucket_key();
+    if ((pick < 0) && !in_bucket) begin
+      for (int i = 0; i < pool_key.size(); i++) begin
+        if (model.live.exists({pool_wide[i], pool_key[i]})) pick = i;
+      end
+    end
+    return pick;
+  endfunction
+
+  // one random command of a transaction, on a small set of keys so that they meet again
+  task automatic txn_random_cmd(ref tb_key_t keys[$], input bit aon);
+    int unsigned choice;
+    tb_key_t k;
+    tb_expect e;
+    tb_value_t value;
+    choice = stim_rng.below(100);
+    k = keys[stim_rng.below(keys.size())];
+    if (choice < 45) begin
+      value = random_value();
+      if (model.live.exists(k) && stim_rng.chance(15)) value = model.live[k];
+      e = issue(em_cmd(OP_EM_INSERT, k[EM_KEY_WIDE_W], k[EM_KEY_WIDE_W-1:0], value));
+    end else if (choice < 80) begin
+      e = issue(em_cmd(OP_EM_DELETE, k[EM_KEY_WIDE_W], k[EM_KEY_WIDE_W-1:0], '0));
+    end else if (choice < 90) begin
+      bit wide;
+      tb_key_t fresh;
+      wide  = stim_rng.chance(50);
+      fresh = {wide, fresh_key(wide)};
+      keys.push_back(fresh);
+      e = issue(em_cmd(OP_EM_INSERT, wide, fresh[EM_KEY_WIDE_W-1:0], random_value()));
+    end else if (choice < 95) begin
+      e = issue(bad_cmd(int'(stim_rng.below(7)), 1'b1));
+    end else if (choice < 98) begin
+      e = issue(txn_cmd(OP_BEGIN, aon));
+    end else begin
+      bit wide;
+      wide = stim_rng.chance(50);
+      e = issue(em_cmd(OP_EM_DELETE, wide, fresh_key(wide), '0));
+    end
+    throttle(2);
+  endtask
+
+  // directed outcomes need room in the log, which the one-row build does not have
+  function automatic void expect_case(bit ok, string what);
+    check(ok || (LOG_DEPTH < 16), what);
+  endfunction
+
+  // multi-command transactions: the pending-add rules, commit, abort, all-or-nothing, log limit
+  task automatic phase_txn();
+    tb_expect e;
+    tb_key_t keys[$];
+    logic [EM_KEY_WIDE_W-1:0] key;
+    logic [EM_KEY_WIDE_W-1:0] key_wide;
+    logic [EPOCH_W-1:0] epoch_start;
+    int pick;
+    int modified;
+    tb_value_t value;
+
+    wait_idle();
+    full_check("before transactions");
+    // the last rehash rows finish after the last receipt of the rehash phase
+    mem_write_mark = u_mem.write_count;
+    clear_q.delete();
+
+    // protocol errors outside a transaction
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    check(e.code == RC_BAD_COMMAND, "commit with no transaction open");
+    run_and_wait(txn_cmd(OP_ABORT), e);
+    check(e.code == RC_BAD_COMMAND, "abort with no transaction open");
+
+    // empty transactions leave the epoch alone
+    epoch_start = model.epoch;
+    run_and_wait(txn_cmd(OP_BEGIN), e);
+    check((e.code == RC_OK) && txn_open, "begin opens a transaction");
+    run_and_wait(txn_cmd(OP_BEGIN, 1'b1), e);
+    check(e.code == RC_BAD_COMMAND, "begin inside a transaction");
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    check((e.code == RC_OK) && !e.commit && !txn_open, "empty commit");
+    run_and_wait(txn_cmd(OP_BEGIN), e);
+    run_and_wait(txn_cmd(OP_ABORT), e);
+    check((e.code == RC_OK) && e.aborted && (model.epoch == epoch_start), "empty abort");
+
+    // pending-adds rewritten and emptied, committed keys deleted and inserted again
+    run_and_wait(txn_cmd(OP_BEGIN), e);
+    key = fresh_key(1'b0);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key, random_value()), e);
+    expect_case((e.code == RC_OK) && e.placed && !e.commit, "insert inside a transaction");
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key, random_value()), e);
+    expect_case((e.code == RC_OK) && e.rewrite && (e.rows == 0), "pending-add rewritten in place");
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key, model.live[{1'b0, key}]), e);
+    expect_case((e.code == RC_OK) && !e.rewrite && !e.placed, "pending-add repeated exactly");
+    run_and_wait(em_cmd(OP_EM_DELETE, 1'b0, key, '0), e);
+    expect_case((e.code == RC_OK) && e.clear_pending, "pending-add deleted");
+    run_and_wait(em_cmd(OP_EM_DELETE, 1'b0, key, '0), e);
+    expect_case(e.code == RC_NOT_FOUND, "emptied pending-add is gone");
+    key_wide = fresh_key(1'b1);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b1, key_wide, random_value()), e);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b1, key_wide, random_value()), e);
+    expect_case((e.code == RC_OK) && e.rewrite, "wide pending-add rewritten");
+    pick = pick_live(1'b1);
+    expect_case(pick >= 0, "a committed bucket key for the transaction");
+    if (pick >= 0) begin
+      run_and_wait(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+      expect_case((e.code == RC_OK) && !e.clear_pending && (e.rows == 1),
+                  "committed key pending-delete");
+      run_and_wait(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+      expect_case(e.code == RC_NOT_FOUND, "pending-deleted key is not found again");
+      run_and_wait(em_cmd(OP_EM_INSERT, pool_wide[pick], pool_key[pick], random_value()), e);
+      expect_case((e.code == RC_OK) && e.readd, "pending-deleted key inserted again elsewhere");
+      run_and_wait(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+      expect_case((e.code == RC_OK) && e.clear_pending, "its new pending-add emptied");
+    end
+    modified = pick_live(1'b1);
+    if (modified >= 0) begin
+      run_and_wait(em_cmd(OP_EM_INSERT, pool_wide[modified], pool_key[modified], random_value()),
+                   e);
+      expect_case((e.code == RC_OK) && e.placed, "committed key modified in a transaction");
+      run_and_wait(em_cmd(OP_EM_INSERT, pool_wide[modified], pool_key[modified], random_value()),
+                   e);
+      expect_case((e.code == RC_OK) && e.rewrite, "its new copy rewritten");
+    end
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    expect_case((e.code == RC_OK) && e.commit, "transaction committed");
+    full_check("after a committed transaction");
+
+    // abort restores the committed table
+    run_and_wait(txn_cmd(OP_BEGIN), e);
+    keys.delete();
+    for (int i = 0; i < 6; i++) begin
+      pick = int'(stim_rng.below(pool_key.size()));
+      keys.push_back({pool_wide[pick], pool_key[pick]});
+    end
+    for (int n = 0; n < 12; n++) txn_random_cmd(keys, 1'b0);
+    wait_idle();
+    run_and_wait(txn_cmd(OP_ABORT), e);
+    check((e.code == RC_OK) && e.aborted && !txn_open, "abort");
+    full_check("after an aborted transaction");
+
+    // all-or-nothing: a failed command aborts the whole transaction at commit
+    epoch_start = model.epoch;
+    run_and_wait(txn_cmd(OP_BEGIN, 1'b1), e);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, fresh_key(1'b0), random_value()), e);
+    run_and_wait(em_cmd(OP_EM_DELETE, 1'b1, fresh_key(1'b1), '0), e);
+    check(e.code == RC_NOT_FOUND, "failed command in an all-or-nothing transaction");
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b1, fresh_key(1'b1), random_value()), e);
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    check((e.code == RC_ABORTED) && e.aborted && (model.epoch == epoch_start),
+          "all-or-nothing commit aborted");
+    full_check("after an aborted all-or-nothing commit");
+
+    // a malformed command fails it too; without the flag the rest commits
+    run_and_wait(txn_cmd(OP_BEGIN, 1'b1), e);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, fresh_key(1'b0), random_value()), e);
+    run_and_wait(bad_cmd(int'(stim_rng.below(7)), 1'b1), e);
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    check(e.code == RC_ABORTED, "malformed command aborts an all-or-nothing transaction");
+    run_and_wait(txn_cmd(OP_BEGIN), e);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, fresh_key(1'b0), random_value()), e);
+    run_and_wait(em_cmd(OP_EM_DELETE, 1'b0, fresh_key(1'b0), '0), e);
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    check((e.code == RC_OK) && e.commit, "a failed command does not stop a plain transaction");
+    full_check("after failed commands in transactions");
+
+    // pending-adds in the stash
+    set_bound(0);
+    key = fresh_key(1'b0);
+    begin
+      logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+      logic [EM_ROW_W-1:0] row[EM_CAND];
+      model.cands(key, 1'b0, bank, row);
+      for (int c = 0; c < EM_CAND; c++) fill_row(bank[c], row[c], EM_SLOTS);
+    end
+    run_and_wait(txn_cmd(OP_BEGIN), e);
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key, random_value()), e);
+    expect_case((e.code == RC_OK) && e.new_in_stash, "pending-add in the stash");
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key, random_value()), e);
+    expect_case((e.code == RC_OK) && e.rewrite && e.old_in_stash, "stash pending-add rewritten");
+    run_and_wait(em_cmd(OP_EM_DELETE, 1'b0, key, '0), e);
+    expect_case((e.code == RC_OK) && e.clear_pending && e.old_in_stash,
+                "stash pending-add emptied");
+    run_and_wait(em_cmd(OP_EM_INSERT, 1'b0, key, random_value()), e);
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    expect_case((e.code == RC_OK) && e.commit, "stash transaction committed");
+    set_bound(CUCKOO_BOUND_MAX);
+    full_check("after a stash transaction");
+
+    // a chain inside a transaction moves only committed entries
+    run_and_wait(txn_cmd(OP_BEGIN), e);
+    for (int n = 0; n < 6; n++) begin
+      logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+      logic [EM_ROW_W-1:0] row[EM_CAND];
+      bit wide;
+      wide = n[0];
+      run_and_wait(em_cmd(OP_EM_INSERT, wide, fresh_key(wide), random_value()), e);
+      key = fresh_key(wide);
+      model.cands(key, wide, bank, row);
+      for (int c = 0; c < EM_CAND; c++) fill_row_mixed(bank[c], row[c]);
+      run_and_wait(em_cmd(OP_EM_INSERT, wide, key, random_value()), e);
+    end
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    full_check("after chains in a transaction");
+
+    // the log limit: inserts until one no longer fits
+    run_and_wait(txn_cmd(OP_BEGIN), e);
+    keys.delete();
+    for (int n = 0; n < LOG_DEPTH + 8; n++) begin
+      bit wide;
+      wide = stim_rng.chance(50);
+      key  = fresh_key(wide);
+      e    = issue(em_cmd(OP_EM_INSERT, wide, key, random_value()));
+      if (e.code == RC_OK) keys.push_back({wide, key});
+      throttle(2);
+    end
+    wait_idle();
+    check(seen_txn_too_large > 0, "log overflow answered with too large");
+    if (keys.size() > 0) begin
+      run_and_wait(em_cmd(OP_EM_DELETE, keys[0][EM_KEY_WIDE_W], keys[0][EM_KEY_WIDE_W-1:0], '0), e);
+      expect_case(e.code == RC_OK, "delete of a pending-add needs no log row");
+    end
+    run_and_wait(txn_cmd(OP_COMMIT), e);
+    expect_case((e.code == RC_OK) && e.commit, "full log committed");
+    full_check("after a full log");
+
+    // random transactions
+    for (int t = 0; t < 120; t++) begin
+      bit aon;
+      aon = stim_rng.chance(30);
+      e   = issue(txn_cmd(OP_BEGIN, aon));
+      keys.delete();
+      for (int i = 0; i < 4; i++) begin
+        pick = int'(stim_rng.below(pool_key.size()));
+        keys.push_back({pool_wide[pick], pool_key[pick]});
+      end
+      for (int n = 1 + int'(stim_rng.below(10)); n > 0; n--) txn_random_cmd(keys, aon);
+      e = issue(txn_cmd(stim_rng.chance(80) ? OP_COMMIT : OP_ABORT));
+      throttle(2);
+      if ((t % 30) == 29) full_check($sformatf("after %0d random transactions", t + 1));
+    end
+    full_check("after random transactions");
+    check(
+        (seen_txn_commit >= 20) && (seen_txn_abort >= 5) && (seen_aon_aborted >= 3) &&
+          (seen_txn_too_large >= 1) && ((LOG_DEPTH < 16) || ((seen_rewrite >= 10) &&
+          (seen_stash_rewrite >= 1) && (seen_clear_pending >= 10) && (seen_readd >= 1) &&
+          (seen_txn_chain >= 1))),
+        $sformatf(
+        "transaction counts: commits %0d, aborts %0d, aborted commits %0d, rewrites %0d, stash rewrites %0d, emptied %0d, inserted again %0d, too large %0d, chains %0d",
+        seen_txn_commit,
+        seen_txn_abort,
+        seen_aon_aborted,
+        seen_rewrite,
+        seen_stash_rewrite,
+        seen_clear_pending,
+        seen_readd,
+        seen_txn_too_large,
+        seen_txn_chain
+        ));
+    $display(
+        "transactions: commits %0d, aborts %0d, aborted commits %0d, rewrites %0d, stash rewrites %0d, emptied %0d, inserted again %0d, too large %0d, chains %0d",
+        seen_txn_commit, seen_txn_abort, seen_aon_aborted, seen_rewrite, seen_stash_rewrite,
+        seen_clear_pending, seen_readd, seen_txn_too_large, seen_txn_chain);
+  endtask
+
+  // lpm or acl command to a scripted engine, with the beat count of its opcode
+  function automatic tb_cmd engine_cmd(bit may_fail);
+    tb_cmd c;
+    kc_opcode_e ops[6] = '{
+        OP_LPM_INSERT,
+        OP_LPM_DELETE,
+        OP_SET_SPLIT,
+        OP_ACL_INSERT,
+        OP_ACL_DELETE,
+        OP_ACL_GROUP
+    };
+    kc_rcode_e fails[4] = '{RC_TABLE_FULL, RC_NOT_FOUND, RC_UNSUPPORTED_MASK, RC_BAD_COMMAND};
+    kc_opcode_e op;
+    bit wide;
+    bit acl;
+    int body;
+    logic [31:0] script;
+    op = ops[stim_rng.below(6)];
+    wide = stim_rng.chance(50);
+    acl = op inside {OP_ACL_INSERT, OP_ACL_DELETE, OP_ACL_GROUP};
+    body = int'(kc_upd_cmd_beats(op, wide)) - 1;
+    script = '0;
+    script[3:0] = 4'(stim_rng.below((LOG_DEPTH > 1) ? 9 : 3));
+    script[11:8] = 4'((may_fail && stim_rng.chance(25)) ? fails[stim_rng.below(4)] : RC_OK);
+    script[12] = stim_rng.chance(85);
+    script[18:16] = acl ? 3'(TBL_ACL) : 3'(1 + stim_rng.below(3));
+    script[23:19] = 5'(stim_rng.next());
+    c = new();
+    c.build_engine(op, wide, script, body, stim_rng.next(), next_cookie());
+    return c;
+  endfunction
+
+  // the generic engine ports: starts, codes, log rows from two engines, settle and abort routing
+  task automatic phase_engines();
+    tb_expect e;
+    tb_key_t  keys      [$];
+    int       too_large;
+    wait_idle();
+    mem_write_mark = u_mem.write_count;
+    lpm_on = 1'b1;
+    acl_on = 1'b1;
+    model.lpm_present = 1'b1;
+    model.acl_present = 1'b1;
+    for (int n = 0; n < 40; n++) begin
+      e = issue(engine_cmd(1'b1));
+      throttle(2);
+    end
+    wait_idle();
+    for (int t = 0; t < 60; t++) begin
+      bit aon;
+      aon = stim_rng.chance(25);
+      e   = issue(txn_cmd(OP_BEGIN, aon));
+      keys.delete();
+      for (int i = 0; i < 3; i++) begin
+        int pick;
+        pick = int'(stim_rng.below(pool_key.size()));
+        keys.push_back({pool_wide[pick], pool_key[pick]});
+      end
+      for (int n = 1 + int'(stim_rng.below(8)); n > 0; n--) begin
+        if (stim_rng.chance(60)) begin
+          e = issue(engine_cmd(1'b1));
+          throttle(2);
+        end else begin
+          txn_random_cmd(keys, aon);
+        end
+      end
+      e = issue(txn_cmd(stim_rng.chance(75) ? OP_COMMIT : OP_ABORT));
+      throttle(2);
+    end
+    wait_idle();
+
+    // engine rows until the log is full
+    too_large = 0;
+    e = issue(txn_cmd(OP_BEGIN));
+    for (int n = 0; (n < LOG_DEPTH + 40) && (too_large < 3); n++) begin
+      e = issue(engine_cmd(1'b0));
+      if (e.code == RC_TXN_TOO_LARGE) too_large++;
+      throttle(2);
+    end
+    e = issue(txn_cmd(OP_COMMIT));
+    wait_idle();
+    check(too_large == 3, "engine commands past the end of the log answered too large");
+    full_check("after engine commands");
+    lpm_on = 1'b0;
+    acl_on = 1'b0;
+    model.lpm_present = 1'b0;
+    model.acl_present = 1'b0;
+    check(u_lpm.starts + u_acl.starts >= 200, $sformatf(
+          "engine starts: lpm %0d, acl %0d", u_lpm.starts, u_acl.starts));
+  endtask
+
   initial begin
     int unsigned ops;
     model    = new(LOG_DEPTH);
@@ -2008,6 +2581,18 @@ module kc_upd_em_tb;
     mem_write_mark = 0;
     stash_write_mark = 0;
     stash_settle_mark = 0;
+    stash_abort_mark = 0;
+    aborts_expected = 0;
+    abort_events = 0;
+    seen_txn_commit = 0;
+    seen_txn_abort = 0;
+    seen_aon_aborted = 0;
+    seen_rewrite = 0;
+    seen_stash_rewrite = 0;
+    seen_clear_pending = 0;
+    seen_readd = 0;
+    seen_txn_too_large = 0;
+    seen_txn_chain = 0;
     cycle = 0;
     inactive_ok = 1'b1;
     rh_phase = 1'b0;
@@ -2062,6 +2647,8 @@ module kc_upd_em_tb;
     grant_percent = 70;
     rst_n = 1'b0;
     init_done = 1'b0;
+    lpm_on = 1'b0;
+    acl_on = 1'b0;
     if ($test$plusargs("trace")) begin
       $dumpfile("kc_upd_em_tb.fst");
       $dumpvars(0, kc_upd_em_tb);
@@ -2116,6 +2703,8 @@ module kc_upd_em_tb;
     phase_poison();
     phase_poison_in_flight();
     phase_rehash();
+    phase_txn();
+    phase_engines();
 
     wait_idle();
     check(command_events == issued, $sformatf(
@@ -2126,7 +2715,9 @@ module kc_upd_em_tb;
       check(code_events[c] == code_expected[c], $sformatf(
             "%0d receipt events for code %0d, expected %0d", code_events[c], c, code_expected[c]));
     end
-    check(inactive_ok, "abort stays inactive, and the rehash outside its phase");
+    check(inactive_ok, "the rehash stays inactive outside its phase");
+    check(abort_events == aborts_expected, $sformatf(
+          "%0d abort events, expected %0d", abort_events, aborts_expected));
     check(
         (seen_chain >= 30) && (seen_chain_moves >= 3) && (seen_rollback >= 6) &&
               (seen_compact >= 5) && (seen_too_long >= 1) && (move_checks >= 300),

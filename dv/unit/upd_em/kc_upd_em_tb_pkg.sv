@@ -145,6 +145,37 @@ package kc_upd_em_tb_pkg;
       end
     endfunction
 
+    function void build_txn(kc_opcode_e op, bit aon, logic [15:0] ck);
+      opcode    = op;
+      flags     = {7'b0, aon};
+      cookie    = ck;
+      arg       = '0;
+      key       = '0;
+      wide      = 1'b0;
+      malformed = 1'b0;
+      label     = (op == OP_BEGIN) ? "begin" : (op == OP_COMMIT) ? "commit" : "abort";
+      beats.delete();
+      beats.push_back({1'b1, opcode, flags, cookie, arg});
+    endfunction
+
+    // lpm or acl command for the scripted engine; arg holds the script
+    function void build_engine(kc_opcode_e op, bit w, logic [31:0] script, int body,
+                               logic [63:0] base, logic [15:0] ck);
+      opcode    = op;
+      flags     = {7'b0, w};
+      cookie    = ck;
+      arg       = script;
+      key       = '0;
+      wide      = 1'b0;
+      malformed = 1'b0;
+      label     = "engine";
+      beats.delete();
+      beats.push_back({(body == 0), opcode, flags, cookie, arg});
+      for (int i = 1; i <= body; i++) begin
+        beats.push_back({(i == body), (i == 1) ? base : {base[31:0], 16'(i), 16'(ck)}});
+      end
+    endfunction
+
     function void build_rehash(bit way, logic [31:0] seed, logic [15:0] ck);
       opcode    = OP_REHASH;
       flags     = {7'b0, way};
@@ -197,9 +228,32 @@ package kc_upd_em_tb_pkg;
     bit                                  rolled_back;
     int                                  displaced;
     int                                  row_writes;
+    // transactions
+    bit                                  in_txn;
+    bit                                  engine;
+    int                                  space_before;
+    kc_txn_row_t                         eng_rows       [      $];
+    bit                                  eng_abort;
+    bit                                  open_after;
+    bit                                  aborted;
+    bit                                  rewrite;
+    bit                                  clear_pending;
+    bit                                  readd;
     tb_key_t                             moved_key      [      $];
     tb_value_t                           moved_value    [      $];
   endclass
+
+  // a row handed to a scripted engine by the settle or abort walk
+  typedef struct {
+    kc_txn_row_t row;
+    bit          abort;
+  } tb_settled_t;
+
+  // committed value of a key that the open transaction has touched
+  typedef struct {
+    bit        present;
+    tb_value_t value;
+  } tb_undo_value_t;
 
   // one slot write of a chain, for the rollback
   typedef struct {
@@ -210,11 +264,11 @@ package kc_upd_em_tb_pkg;
   } tb_undo_t;
 
   class tb_model;
-    kc_em_slot_t                   slot        [EM_BANKS] [EM_ROWS][EM_SLOTS];
-    bit                            poison      [EM_BANKS] [EM_ROWS][EM_SLOTS];
-    kc_stash_entry_t               stash       [ STASH_N];
-    tb_value_t                     live        [tb_key_t];
-    tb_value_t                     filler      [tb_key_t];
+    kc_em_slot_t                   slot          [EM_BANKS] [EM_ROWS][EM_SLOTS];
+    bit                            poison        [EM_BANKS] [EM_ROWS][EM_SLOTS];
+    kc_stash_entry_t               stash         [ STASH_N];
+    tb_value_t                     live          [tb_key_t];
+    tb_value_t                     filler        [tb_key_t];
     int                            log_depth;
     logic            [EPOCH_W-1:0] epoch;
     int                            em_count;
@@ -234,28 +288,51 @@ package kc_upd_em_tb_pkg;
     logic            [       15:0] rh_cookie;
     int                            rh_copies;
     int                            rh_undone;
-    int                            rh_fail_bank[       2];
+    int                            rh_fail_bank  [       2];
     int                            rh_fail_row;
+    // open transaction: live is its view, live_undo keeps the committed values it replaced
+    bit                            txn_open;
+    bit                            txn_aon;
+    bit                            txn_failed;
+    bit                            txn_changed;
+    bit                            txn_em_delete;
+    int                            txn_delta;
+    int                            log_used;
+    int                            log_bank      [       $];
+    int                            log_row       [       $];
+    kc_txn_row_t                   eng_log       [       $];
+    bit                            lpm_present;
+    bit                            acl_present;
+    tb_undo_value_t                live_undo     [tb_key_t];
 
     function new(int depth);
-      log_depth = depth;
-      epoch     = '0;
-      em_count  = 0;
-      seed_a    = EM_SEED_A_RESET;
-      seed_b    = EM_SEED_B_RESET;
-      errors    = 0;
-      lfsr      = 16'hace1;
-      bound     = CUCKOO_BOUND_MAX;
-      gen_a     = 1'b0;
-      gen_b     = 1'b0;
-      rh_active = 1'b0;
-      rh_paused = 1'b0;
-      rh_way    = 1'b0;
-      rh_seed   = '0;
-      rh_cursor = 0;
-      rh_cookie = '0;
-      rh_copies = 0;
-      rh_undone = 0;
+      log_depth     = depth;
+      epoch         = '0;
+      em_count      = 0;
+      seed_a        = EM_SEED_A_RESET;
+      seed_b        = EM_SEED_B_RESET;
+      errors        = 0;
+      lfsr          = 16'hace1;
+      bound         = CUCKOO_BOUND_MAX;
+      gen_a         = 1'b0;
+      gen_b         = 1'b0;
+      rh_active     = 1'b0;
+      rh_paused     = 1'b0;
+      rh_way        = 1'b0;
+      rh_seed       = '0;
+      rh_cursor     = 0;
+      rh_cookie     = '0;
+      rh_copies     = 0;
+      rh_undone     = 0;
+      txn_open      = 1'b0;
+      txn_aon       = 1'b0;
+      txn_failed    = 1'b0;
+      txn_changed   = 1'b0;
+      txn_em_delete = 1'b0;
+      txn_delta     = 0;
+      log_used      = 0;
+      lpm_present   = 1'b0;
+      acl_present   = 1'b0;
       foreach (slot[b, r, s]) begin
         slot[b][r][s]   = '0;
         poison[b][r][s] = 1'b0;
@@ -316,11 +393,11 @@ package kc_upd_em_tb_pkg;
       return e;
     endfunction
 
-    // settled entries only; pending states never survive a command here
+    // as the open transaction sees it: its own pending-adds are there, its pending-deletes are not
     function bit slot_match(kc_em_slot_t s, logic [EM_KEY_WIDE_W-1:0] key, bit wide, bit upper,
                             bit gen);
-      return (s.state == ST_VALID) && (s.gen == gen) && (s.wide == wide) && (s.upper == upper) &&
-          (s.key == ((wide && !upper) ? key[143:72] : key[71:0]));
+      return tb_visible(s.state, s.tag, !epoch[0]) && (s.gen == gen) && (s.wide == wide) &&
+          (s.upper == upper) && (s.key == ((wide && !upper) ? key[143:72] : key[71:0]));
     endfunction
 
     function bit is_free(int b, int r, int s);
@@ -537,16 +614,129 @@ package kc_upd_em_tb_pkg;
       return poison[b][r][0] || poison[b][r][1] || poison[b][r][2] || poison[b][r][3];
     endfunction
 
+    // committed view of a key, for lookups while a transaction is open
+    function void committed(tb_key_t k, output bit present, output tb_value_t value);
+      value = '0;
+      if (live_undo.exists(k)) begin
+        present = live_undo[k].present;
+        value   = live_undo[k].value;
+      end else begin
+        present = live.exists(k);
+        if (present) value = live[k];
+      end
+    endfunction
+
+    // every change of the transaction goes through here, so an abort can restore it
+    function void touch(tb_key_t k);
+      if (live_undo.exists(k)) return;
+      live_undo[k].present = live.exists(k);
+      live_undo[k].value   = live.exists(k) ? live[k] : '0;
+    endfunction
+
+    function void log_append(int b, int r);
+      log_bank.push_back(b);
+      log_row.push_back(r);
+      log_used++;
+    endfunction
+
+    // settle or abort walk over the logged rows; returns the rows written
+    function int walk_rows(bit abort);
+      int writes;
+      writes = 0;
+      foreach (log_bank[i]) begin
+        bit changed;
+        changed = 1'b0;
+        for (int s = 0; s < EM_SLOTS; s++) begin
+          kc_em_slot_t x;
+          x = slot[log_bank[i]][log_row[i]][s];
+          if (poison[log_bank[i]][log_row[i]][s]) continue;
+          if ((x.state == ST_PEND_ADD) || (x.state == ST_PEND_DEL)) begin
+            changed = 1'b1;
+            if ((x.state == ST_PEND_ADD) != abort) begin
+              x.state = ST_VALID;
+              x.tag   = 1'b0;
+            end else begin
+              x = '0;
+            end
+            slot[log_bank[i]][log_row[i]][s] = x;
+          end
+        end
+        writes += int'(changed);
+      end
+      foreach (stash[i]) begin
+        if ((stash[i].state == ST_PEND_ADD) != abort) begin
+          if (stash[i].state inside {ST_PEND_ADD, ST_PEND_DEL}) stash[i].state = ST_VALID;
+        end else if (stash[i].state inside {ST_PEND_ADD, ST_PEND_DEL}) begin
+          stash[i].state = ST_EMPTY;
+        end
+      end
+      return writes;
+    endfunction
+
+    function void txn_clear();
+      txn_open      = 1'b0;
+      txn_aon       = 1'b0;
+      txn_failed    = 1'b0;
+      txn_changed   = 1'b0;
+      txn_em_delete = 1'b0;
+      txn_delta     = 0;
+      log_used      = 0;
+      log_bank.delete();
+      log_row.delete();
+      eng_log.delete();
+      live_undo.delete();
+    endfunction
+
+    // commit: epoch step, drain, settle
+    function void commit(tb_expect e);
+      e.eng_rows  = eng_log;
+      e.eng_abort = 1'b0;
+      e.row_writes += walk_rows(1'b0);
+      epoch++;
+      em_count += txn_delta;
+      if (txn_em_delete) rh_paused = 1'b0;
+      e.commit = 1'b1;
+      txn_clear();
+    endfunction
+
+    function void abort(tb_expect e);
+      e.eng_rows  = eng_log;
+      e.eng_abort = 1'b1;
+      e.row_writes += walk_rows(1'b1);
+      foreach (live_undo[k]) begin
+        if (live_undo[k].present) live[k] = live_undo[k].value;
+        else live.delete(k);
+      end
+      e.aborted = 1'b1;
+      txn_clear();
+    endfunction
+
+    function void run_txn(tb_cmd cmd, tb_expect e);
+      e.observe = 1'b0;
+      if (cmd.opcode == OP_BEGIN) begin
+        if (txn_open) begin
+          e.code = RC_BAD_COMMAND;
+        end else begin
+          txn_clear();
+          txn_open = 1'b1;
+          txn_aon  = cmd.flags[FLAG_ALL_OR_NOTHING];
+        end
+      end else if (!txn_open) begin
+        e.code = RC_BAD_COMMAND;
+      end else if (cmd.opcode == OP_ABORT) begin
+        abort(e);
+      end else if (txn_aon && txn_failed) begin
+        e.code = RC_ABORTED;
+        abort(e);
+      end else if (txn_changed) begin
+        commit(e);
+      end else begin
+        txn_clear();
+      end
+    endfunction
+
     function tb_expect run(tb_cmd cmd);
-      tb_expect  e;
-      tb_key_t   k;
-      tb_value_t value;
-      bit        poisoned;
-      bit        found;
-      int        best_lane;
-      int        best_free;
-      int        best_slot;
-      int        stash_free;
+      tb_expect e;
       e              = new();
       e.cmd          = cmd;
       e.epoch_before = epoch;
@@ -554,13 +744,17 @@ package kc_upd_em_tb_pkg;
       e.observe      = 1'b1;
       e.old_lane     = -1;
       e.new_lane     = -1;
+      e.in_txn       = txn_open;
       if (cmd.malformed) begin
         e.code    = RC_BAD_COMMAND;
         e.observe = 1'b0;
-        finish(e);
-        return e;
-      end
-      if (cmd.opcode == OP_REHASH) begin
+      end else if ((cmd.opcode == OP_BEGIN) || (cmd.opcode == OP_COMMIT) ||
+                   (cmd.opcode == OP_ABORT)) begin
+        run_txn(cmd, e);
+      end else if (cmd.opcode inside {OP_LPM_INSERT, OP_LPM_DELETE, OP_SET_SPLIT, OP_ACL_INSERT,
+                                      OP_ACL_DELETE, OP_ACL_GROUP}) begin
+        run_engine(cmd, e);
+      end else if (cmd.opcode == OP_REHASH) begin
         e.observe = 1'b0;
         if (rh_active) begin
           e.code = RC_BAD_COMMAND;
@@ -572,10 +766,66 @@ package kc_upd_em_tb_pkg;
           rh_cursor = 0;
           rh_cookie = cmd.cookie;
         end
-        finish(e);
-        return e;
+      end else begin
+        run_em(cmd, e);
       end
+      // any other answer than ok fails an all-or-nothing transaction
+      if (e.in_txn && txn_open && (e.code != RC_OK)) txn_failed = 1'b1;
+      finish(e);
+      return e;
+    endfunction
 
+    // the scripted engine logs arg[3:0] rows when it changes something and they fit
+    function void run_engine(tb_cmd cmd, tb_expect e);
+      int rows;
+      bit present;
+      bit change;
+      e.observe = 1'b0;
+      e.engine = 1'b1;
+      present = (cmd.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE, OP_ACL_GROUP}) ? acl_present :
+          lpm_present;
+      e.space_before = log_depth - log_used;
+      rows = int'(cmd.arg[3:0]);
+      if (!present) begin
+        e.code   = RC_BAD_COMMAND;
+        e.engine = 1'b0;
+        return;
+      end
+      if (rows > e.space_before) begin
+        e.code = RC_TXN_TOO_LARGE;
+        change = 1'b0;
+      end else begin
+        e.code = kc_rcode_e'(cmd.arg[11:8]);
+        change = cmd.arg[12] && (e.code == RC_OK);
+      end
+      if (change) begin
+        for (int i = 0; i < rows; i++) begin
+          kc_txn_row_t r;
+          r.table_id = kc_table_e'(cmd.arg[18:16]);
+          r.bank     = 5'(cmd.arg[23:19] + 5'(i));
+          r.row      = 13'(cmd.cookie[12:0] + 13'(i));
+          eng_log.push_back(r);
+        end
+        log_used += rows;
+        txn_changed = 1'b1;
+      end
+      if (!txn_open && change) commit(e);
+      if (!txn_open) txn_clear();
+    endfunction
+
+    function void run_em(tb_cmd cmd, tb_expect e);
+      tb_key_t   k;
+      tb_value_t value;
+      bit        poisoned;
+      bit        found;
+      bit        view_present;
+      tb_value_t view_value;
+      bit        hit_pending;
+      bit        changed;
+      int        space;
+      int        best_lane;
+      int        best_slot;
+      int        stash_free;
       k = {cmd.wide, cmd.key};
       value = '{result: cmd.result, is_static: cmd.is_static};
       cands(cmd.key, cmd.wide, e.cand_bank, e.cand_row);
@@ -583,12 +833,13 @@ package kc_upd_em_tb_pkg;
       e.rh_moved = rh_active &&
           (key_gen(cmd.key, cmd.wide, int'(rh_way)) != (rh_way ? gen_b : gen_a));
       e.has_cands = 1'b1;
-      e.old_present = live.exists(k);
-      if (e.old_present) e.old_value = live[k];
-      e.new_present = e.old_present;
-      e.new_value   = e.old_value;
+      committed(k, e.old_present, e.old_value);
+      view_present = live.exists(k);
+      view_value = view_present ? live[k] : '0;
+      space = log_depth - log_used;
+      changed = 1'b0;
 
-      // where the key sits now
+      // where the key sits now, in the view of the open transaction
       found    = 1'b0;
       poisoned = 1'b0;
       for (int c = 0; c < EM_CAND; c++) begin
@@ -608,17 +859,20 @@ package kc_upd_em_tb_pkg;
         end
       end
       for (int i = 0; i < STASH_N; i++) begin
-        if (!found && (stash[i].state == ST_VALID) && (stash[i].wide == cmd.wide) &&
-            (stash[i].key == cmd.key)) begin
+        if (!found && tb_visible(
+                stash[i].state, stash[i].tag, !epoch[0]
+            ) && (stash[i].wide == cmd.wide) && (stash[i].key == cmd.key)) begin
           found           = 1'b1;
           e.old_in_stash  = 1'b1;
           e.old_stash_idx = i;
         end
       end
-      if (found != e.old_present) begin
+      if (found != view_present) begin
         $display("MODEL: key %h placement and logical table disagree", k);
         errors++;
       end
+      hit_pending = found && (e.old_in_stash ? (stash[e.old_stash_idx].state == ST_PEND_ADD) :
+          (slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot].state == ST_PEND_ADD));
 
       if (poisoned) begin
         e.code = RC_UNCORRECTABLE;
@@ -626,19 +880,42 @@ package kc_upd_em_tb_pkg;
         if (!found) begin
           e.code = RC_NOT_FOUND;
         end else begin
-          e.rows = e.old_in_stash ? 0 : 1;
-          if (e.rows > log_depth) begin
+          e.rows = (e.old_in_stash || hit_pending) ? 0 : 1;
+          if (e.rows > space) begin
             e.code = RC_TXN_TOO_LARGE;
           end else begin
-            remove_old(e, cmd.wide);
+            if (!e.old_in_stash) e.row_writes++;
+            if (!e.old_in_stash && !hit_pending)
+              log_append(e.cand_bank[e.old_lane], e.cand_row[e.old_lane]);
+            e.clear_pending = hit_pending;
+            remove_old(e, cmd.wide, hit_pending);
+            touch(k);
             live.delete(k);
-            em_count--;
-            rh_paused     = 1'b0;
-            e.commit      = 1'b1;
-            e.new_present = 1'b0;
+            txn_delta--;
+            txn_em_delete = 1'b1;
+            changed = 1'b1;
           end
         end
-      end else if (!(found && (value == e.old_value))) begin
+      end else if (found && hit_pending && (value != view_value)) begin
+        // a pending-add of this transaction is rewritten in place
+        e.rewrite = 1'b1;
+        e.rows = 0;
+        if (e.old_in_stash) begin
+          stash[e.old_stash_idx].result    = value.result;
+          stash[e.old_stash_idx].is_static = value.is_static;
+          e.stash_writes++;
+        end else begin
+          for (int s = 0; s < (cmd.wide ? 2 : 1); s++) begin
+            slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot+s].result = value.result;
+            slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot+s].is_static =
+                value.is_static;
+          end
+          e.row_writes++;
+        end
+        touch(k);
+        live[k] = value;
+        changed = 1'b1;
+      end else if (!(found && (value == view_value))) begin
         begin
           bit compact;
           best_lane = fit(e.cand_bank, e.cand_row, cmd.wide, best_slot, compact);
@@ -648,70 +925,78 @@ package kc_upd_em_tb_pkg;
         for (int i = STASH_OVERFLOW_N - 1; i >= 0; i--) begin
           if (stash[i].state == ST_EMPTY) stash_free = i;
         end
+        e.readd = !found && live_undo.exists(k) && live_undo[k].present;
 
-        if ((best_lane < 0) && !found && (bound > 0)) begin
+        if ((best_lane < 0) && !found && (bound > 0) && (space == 0)) begin
+          // a chain keeps a log row for the home row of the new key
+          e.code = RC_TXN_TOO_LARGE;
+        end else if ((best_lane < 0) && !found && (bound > 0)) begin
           bit in_bucket;
           in_bucket = chain(e, cmd.key, cmd.wide, value);
           if (in_bucket) begin
-            // the new key was written pending in its slot; settle it
-            for (int s = 0; s < (cmd.wide ? 2 : 1); s++) begin
-              slot[e.cand_bank[e.new_lane]][e.cand_row[e.new_lane]][e.new_slot+s].state = ST_VALID;
-              slot[e.cand_bank[e.new_lane]][e.cand_row[e.new_lane]][e.new_slot+s].tag   = 1'b0;
-            end
-            e.rows = 1;
-            e.row_writes += 1;
+            e.rows   = 1;
             e.placed = 1'b1;
+            log_append(e.cand_bank[e.new_lane], e.cand_row[e.new_lane]);
           end else if (stash_free >= 0) begin
             e.rows = 0;
             e.placed = 1'b1;
             e.new_in_stash = 1'b1;
             e.new_stash_idx = stash_free;
             stash[stash_free] = make_stash(cmd.key, cmd.wide, value);
+            stash[stash_free].state = ST_PEND_ADD;
+            stash[stash_free].tag = !epoch[0];
             e.stash_writes++;
           end else begin
             e.code = RC_CHAIN_TOO_LONG;
           end
           if (e.placed) begin
+            touch(k);
             live[k] = value;
-            em_count++;
-            e.commit      = 1'b1;
-            e.new_present = 1'b1;
-            e.new_value   = value;
+            txn_delta++;
+            changed = 1'b1;
           end
         end else if ((best_lane < 0) && (stash_free < 0)) begin
           e.code = RC_TABLE_FULL;
         end else begin
           e.rows = ((found && !e.old_in_stash) ? 1 : 0) + ((best_lane >= 0) ? 1 : 0);
           if (found && !e.old_in_stash && (best_lane == e.old_lane)) e.rows = 1;
-          if (e.rows > log_depth) begin
+          if (e.rows > space) begin
             e.code = RC_TXN_TOO_LARGE;
           end else begin
-            if (found) remove_old(e, cmd.wide);
+            e.row_writes += e.rows;
+            if (best_lane >= 0) log_append(e.cand_bank[best_lane], e.cand_row[best_lane]);
+            if (found && !e.old_in_stash && (best_lane != e.old_lane)) begin
+              log_append(e.cand_bank[e.old_lane], e.cand_row[e.old_lane]);
+            end
+            if (found) remove_old(e, cmd.wide, 1'b0);
             e.placed = 1'b1;
             if (best_lane >= 0) begin
               tb_undo_t undo[$];
               e.new_lane = best_lane;
               e.new_slot = best_slot;
               put(e.cand_bank[best_lane], e.cand_row[best_lane], best_slot, e.compact, cmd.key,
-                  cmd.wide, value, ST_VALID, 1'b0, undo);
+                  cmd.wide, value, ST_PEND_ADD, !epoch[0], undo);
             end else begin
               e.new_in_stash = 1'b1;
               e.new_stash_idx = stash_free;
               stash[stash_free] = make_stash(cmd.key, cmd.wide, value);
+              stash[stash_free].state = ST_PEND_ADD;
+              stash[stash_free].tag = !epoch[0];
               e.stash_writes++;
             end
+            touch(k);
             live[k] = value;
-            if (!found) em_count++;
-            e.commit      = 1'b1;
-            e.new_present = 1'b1;
-            e.new_value   = value;
+            if (!found) txn_delta++;
+            changed = 1'b1;
           end
         end
       end
 
-      if (e.commit) epoch++;
-      finish(e);
-      return e;
+      if (changed) txn_changed = 1'b1;
+      // a command outside a transaction is a transaction of its own
+      if (!txn_open && changed) commit(e);
+      if (!txn_open) txn_clear();
+      committed(k, e.new_present, e.new_value);
     endfunction
 
     // one row step of the rehash; returns 0 when an entry finds no room, with the copies erased
@@ -830,18 +1115,30 @@ package kc_upd_em_tb_pkg;
       return 1'b1;
     endfunction
 
-    function void remove_old(tb_expect e, bit wide);
+    // a committed entry becomes pending-delete, a pending-add of the transaction is emptied
+    function void remove_old(tb_expect e, bit wide, bit pending);
       if (e.old_in_stash) begin
-        stash[e.old_stash_idx] = '0;
+        if (pending) begin
+          stash[e.old_stash_idx].state = ST_EMPTY;
+        end else begin
+          stash[e.old_stash_idx].state = ST_PEND_DEL;
+          stash[e.old_stash_idx].tag   = !epoch[0];
+        end
         e.stash_writes++;
       end else begin
-        slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot] = '0;
-        if (wide) slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot+1] = '0;
+        for (int s = 0; s < (wide ? 2 : 1); s++) begin
+          if (pending) begin
+            slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot+s] = '0;
+          end else begin
+            slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot+s].state = ST_PEND_DEL;
+            slot[e.cand_bank[e.old_lane]][e.cand_row[e.old_lane]][e.old_slot+s].tag = !epoch[0];
+          end
+        end
       end
     endfunction
 
     function void finish(tb_expect e);
-      if (!e.chain) e.row_writes = e.commit ? 2 * e.rows : 0;
+      e.open_after  = txn_open;
       e.epoch_after = epoch;
       e.em_count    = em_count;
       if (e.has_cands) begin

@@ -14,11 +14,13 @@ module kc_upd_em_tb_stash
   kc_stash_entry_t entries      [STASH_N];
   int unsigned     write_count;
   int unsigned     settle_count;
+  int unsigned     abort_count;
 
   // as in kc_em_stash, payloads are not reset and an emptied entry keeps its old payload
   initial begin
     write_count  = 0;
     settle_count = 0;
+    abort_count  = 0;
     foreach (entries[i]) begin
       entries[i]       = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
       entries[i].state = ST_EMPTY;
@@ -36,6 +38,7 @@ module kc_upd_em_tb_stash
       end
     end else begin
       if (upd_stash_settle) settle_count++;
+      if (upd_stash_abort) abort_count++;
       if (upd_stash_we) write_count++;
       foreach (entries[i]) begin
         if (upd_stash_we && (upd_stash_idx == STASH_IDX_W'(i))) begin
