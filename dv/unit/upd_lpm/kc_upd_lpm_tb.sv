@@ -1,0 +1,1243 @@
+module kc_upd_lpm_tb;
+
+  import kc_pkg::*;
+  import kc_upd_lpm_pkg::*;
+
+  parameter int RANDOM_OPS = 3000;
+
+  // key register (stage 4) to lpm_res_s19, seen one edge later by the checker
+  localparam int LKP_DEPTH = 16;
+  localparam int DRAIN_CYCLES = LOOKUP_LATENCY + 2;
+  localparam int CMD_TIMEOUT = 4000;
+  localparam int PIVOTS_PER_ENTRY = L2_BANKS * L2_PIVOTS;
+  localparam int INIT_ROW_W = $clog2(INIT_SWEEP_ROWS);
+
+  typedef logic [83:0] rkey_t;
+
+  typedef struct {
+    bit        ipv6;
+    bit [11:0] vrf;
+    bit [6:0]  len;
+    bit [63:0] addr;
+    bit [15:0] nexthop;
+  } route_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 hit;
+    kc_lpm_src_e          source;
+    logic [NEXTHOP_W-1:0] nexthop;
+    logic                 ipv6;
+    logic [VRF_W-1:0]     vrf;
+    logic [63:0]          addr;
+    logic [EPOCH_W-1:0]   epoch;
+  } expect_t;
+
+  logic clk;
+  logic rst_n = 1'b1;
+
+  // init sweep
+  logic init_busy_q;
+  logic [INIT_ROW_W-1:0] init_row_q;
+
+  // controller side
+  logic ctrl_lpm_start;
+  kc_cmd_hdr_t ctrl_all_hdr;
+  logic [CMD_BEATS_MAX-1:0][63:0] ctrl_all_beats;
+  logic ctrl_all_parity;
+  logic [LOG_SPACE_W-1:0] ctrl_all_log_space;
+  logic lpm_ctrl_done;
+  kc_rcode_e lpm_ctrl_code;
+  logic lpm_ctrl_change;
+  logic lpm_ctrl_log_valid;
+  kc_txn_row_t lpm_ctrl_log_row;
+  logic ctrl_lpm_settle_valid;
+  logic ctrl_all_settle_abort;
+  kc_txn_row_t ctrl_all_settle_row;
+  logic lpm_ctrl_settle_ready;
+  logic lpm_ctrl_settle_idle;
+  logic ctrl_all_txn_settle;
+  logic ctrl_all_txn_abort;
+  logic [L3_ROW_W-1:0] lpm_split;
+
+  // l1 array
+  logic upd_l1_we;
+  logic [L1_IDX_W-1:0] upd_l1_idx;
+  kc_lpm_l1_entry_t upd_l1_entry;
+  kc_lpm_l1_entry_t l1_upd_entries[L1_N];
+
+  // maintenance ports
+  logic l2_req[L2_BANKS];
+  logic l2_write[L2_BANKS];
+  logic [L2_ROW_W-1:0] l2_row[L2_BANKS];
+  logic [L2_PIVOTS-1:0] l2_wmask[L2_BANKS];
+  kc_lpm_l2_row_t l2_wdata[L2_BANKS];
+  logic l2_gnt[L2_BANKS];
+  logic l2_rvalid[L2_BANKS];
+  kc_lpm_l2_row_t l2_rdata[L2_BANKS];
+  logic [L2_PIVOTS-1:0] l2_rerr[L2_BANKS];
+  logic [L2_PIVOTS-1:0] l2_rfix[L2_BANKS];
+  logic [L2_PIVOTS-1:0][kc_lpm_pkg::L2_PIVOT_CW_W-1:0] l2_rraw[L2_BANKS];
+  logic l2_wdone[L2_BANKS];
+  logic l3_req[L3_HALVES];
+  logic l3_write[L3_HALVES];
+  logic [L3_ROW_W-1:0] l3_row[L3_HALVES];
+  logic [L3_SLOTS-1:0] l3_wmask[L3_HALVES];
+  kc_lpm_l3_row_t l3_wdata[L3_HALVES];
+  logic l3_gnt[L3_HALVES];
+  logic l3_rvalid[L3_HALVES];
+  kc_lpm_l3_row_t l3_rdata[L3_HALVES];
+  logic [L3_SLOTS-1:0] l3_rerr[L3_HALVES];
+  logic [L3_SLOTS-1:0] l3_rfix[L3_HALVES];
+  logic [L3_SLOTS-1:0][kc_lpm_pkg::L3_SLOT_CW_W-1:0] l3_rraw[L3_HALVES];
+  logic l3_wdone[L3_HALVES];
+  logic vrf_req;
+  logic vrf_write;
+  logic [VRF_W-1:0] vrf_row;
+  logic [VRF_FAMILIES-1:0] vrf_wmask;
+  kc_lpm_vrf_row_t vrf_wdata;
+  logic vrf_gnt;
+  logic vrf_rvalid;
+  kc_lpm_vrf_row_t vrf_rdata;
+  logic [VRF_FAMILIES-1:0] vrf_rerr;
+  logic [VRF_FAMILIES-1:0] vrf_rfix;
+  logic [VRF_FAMILIES-1:0][kc_lpm_pkg::VRF_DEF_CW_W-1:0] vrf_rraw;
+  logic vrf_wdone;
+
+  // lookup side
+  kc_lpm_key_t lkp_key_q;
+  kc_lkp_meta_t lkp_meta_q;
+  logic lkp_init_q;
+  logic l1_lkp_valid;
+  logic l1_lkp_parity;
+  logic l1_lkp_ipv6;
+  kc_lpm_full_key_t l1_lkp_key;
+  logic l1_hit;
+  logic [L1_IDX_W-1:0] l1_idx;
+  logic [LPM_KEY_LEN_W-1:0] l1_len;
+  kc_lpm_l1_ver_t l1_ver;
+  logic l2_lkp_valid[L2_BANKS];
+  logic [L2_ROW_W-1:0] l2_lkp_row[L2_BANKS];
+  kc_lpm_l2_row_t l2_lkp_data[L2_BANKS];
+  logic [L2_PIVOTS-1:0] l2_lkp_err[L2_BANKS];
+  logic l3_lkp_valid[L3_HALVES];
+  logic [L3_ROW_W-1:0] l3_lkp_row[L3_HALVES];
+  kc_lpm_l3_row_t l3_lkp_data[L3_HALVES];
+  logic [L3_SLOTS-1:0] l3_lkp_err[L3_HALVES];
+  logic vrf_lkp_valid;
+  logic [VRF_W-1:0] vrf_lkp_row;
+  kc_lpm_vrf_row_t vrf_lkp_data;
+  logic [VRF_FAMILIES-1:0] vrf_lkp_err;
+  kc_lpm_res_t lpm_res;
+
+  kc_err_inj_t err_inj;
+  logic inj_hold_q;
+  logic inj_taken;
+  logic [5:0] ecc_fix_count;
+  logic [5:0] ecc_err_count;
+  logic ecc_fix_any;
+  logic ecc_err_any;
+  kc_ecc_event_t ecc_event;
+  logic mnt_stall;
+
+  // reference state
+  logic [EPOCH_W-1:0] epoch;
+  bit lkp_run;
+  bit lkp_now;
+  bit [15:0] committed[rkey_t];
+  bit [15:0] open_set[rkey_t];
+  bit padd[rkey_t];
+  route_t scan_list[$];
+  route_t pool[$];
+  int occ[int];
+  int pend[int];
+  bit vrf_logged[int];
+  bit entry_c[2];
+  bit entry_o[2];
+  bit piv_c[int];
+  bit piv_o[int];
+  bit row_used[2][L3_ROWS];
+  int taken_rows[$];
+  int released_rows[$];
+  int bkt_o[int];
+  int bkt_c[int];
+  int split_model;
+  kc_txn_row_t log_q[$];
+  int cmd_log_rows;
+  bit txn_dirty;
+  int log_space_force;
+  expect_t exp_pipe[LKP_DEPTH];
+
+  int run_cycles;
+  bit trace;
+  int unsigned fail_count;
+  bit [11:0] poisoned_vrf;
+  bit poisoned[int];
+  bit inj_seen;
+  bit force_vrf_pad;
+  int unsigned lookups_checked;
+  int unsigned lookups_hit;
+  int unsigned cmd_count;
+  int unsigned code_seen[RCODE_N];
+  int unsigned commits;
+  int unsigned pivots_removed;
+  int unsigned l2_writes;
+  int unsigned entries_freed;
+  int unsigned aborts;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // init sweep, as kc_tmem runs it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b1;
+      init_row_q  <= '0;
+    end else if (init_busy_q) begin
+      init_busy_q <= (init_row_q != INIT_ROW_W'(INIT_SWEEP_ROWS - 1));
+      init_row_q  <= init_row_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inj_hold_q <= 1'b0;
+    end else if (inj_taken || !err_inj.arm) begin
+      inj_hold_q <= inj_taken;
+    end
+  end
+
+  kc_upd_lpm u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_lpm_start         (ctrl_lpm_start),
+      .ctrl_all_hdr           (ctrl_all_hdr),
+      .ctrl_all_beats         (ctrl_all_beats),
+      .ctrl_all_parity        (ctrl_all_parity),
+      .ctrl_all_log_space     (ctrl_all_log_space),
+      .lpm_ctrl_done          (lpm_ctrl_done),
+      .lpm_ctrl_code          (lpm_ctrl_code),
+      .lpm_ctrl_change        (lpm_ctrl_change),
+      .lpm_ctrl_log_valid     (lpm_ctrl_log_valid),
+      .lpm_ctrl_log_row       (lpm_ctrl_log_row),
+      .ctrl_lpm_settle_valid  (ctrl_lpm_settle_valid),
+      .ctrl_all_settle_abort  (ctrl_all_settle_abort),
+      .ctrl_all_settle_row    (ctrl_all_settle_row),
+      .lpm_ctrl_settle_ready  (lpm_ctrl_settle_ready),
+      .lpm_ctrl_settle_idle   (lpm_ctrl_settle_idle),
+      .ctrl_all_txn_settle    (ctrl_all_txn_settle),
+      .ctrl_all_txn_abort     (ctrl_all_txn_abort),
+      .upd_l1_we              (upd_l1_we),
+      .upd_l1_idx             (upd_l1_idx),
+      .upd_l1_entry           (upd_l1_entry),
+      .l1_upd_entries         (l1_upd_entries),
+      .upd_tmem_l2_mnt_req    (l2_req),
+      .upd_tmem_l2_mnt_write  (l2_write),
+      .upd_tmem_l2_mnt_row    (l2_row),
+      .upd_tmem_l2_mnt_wmask  (l2_wmask),
+      .upd_tmem_l2_mnt_wdata  (l2_wdata),
+      .tmem_upd_l2_mnt_gnt    (l2_gnt),
+      .tmem_upd_l2_mnt_rvalid (l2_rvalid),
+      .tmem_upd_l2_mnt_rdata  (l2_rdata),
+      .tmem_upd_l2_mnt_rerr   (l2_rerr),
+      .tmem_upd_l2_mnt_wdone  (l2_wdone),
+      .upd_tmem_l3_mnt_req    (l3_req),
+      .upd_tmem_l3_mnt_write  (l3_write),
+      .upd_tmem_l3_mnt_row    (l3_row),
+      .upd_tmem_l3_mnt_wmask  (l3_wmask),
+      .upd_tmem_l3_mnt_wdata  (l3_wdata),
+      .tmem_upd_l3_mnt_gnt    (l3_gnt),
+      .tmem_upd_l3_mnt_rvalid (l3_rvalid),
+      .tmem_upd_l3_mnt_rdata  (l3_rdata),
+      .tmem_upd_l3_mnt_rerr   (l3_rerr),
+      .tmem_upd_l3_mnt_wdone  (l3_wdone),
+      .upd_tmem_vrf_mnt_req   (vrf_req),
+      .upd_tmem_vrf_mnt_write (vrf_write),
+      .upd_tmem_vrf_mnt_row   (vrf_row),
+      .upd_tmem_vrf_mnt_wmask (vrf_wmask),
+      .upd_tmem_vrf_mnt_wdata (vrf_wdata),
+      .tmem_upd_vrf_mnt_gnt   (vrf_gnt),
+      .tmem_upd_vrf_mnt_rvalid(vrf_rvalid),
+      .tmem_upd_vrf_mnt_rdata (vrf_rdata),
+      .tmem_upd_vrf_mnt_rerr  (vrf_rerr),
+      .tmem_upd_vrf_mnt_wdone (vrf_wdone),
+      .upd_all_lpm_split      (lpm_split)
+  );
+
+  kc_tmem_lpm u_tmem (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .init_busy               (init_busy_q),
+      .init_row                (init_row_q),
+      .lpm_tmem_l2_lkp_valid   (l2_lkp_valid),
+      .lpm_tmem_l2_lkp_row     (l2_lkp_row),
+      .tmem_lpm_l2_lkp_row_s12 (l2_lkp_data),
+      .tmem_lpm_l2_lkp_err_s12 (l2_lkp_err),
+      .lpm_tmem_l3_lkp_valid   (l3_lkp_valid),
+      .lpm_tmem_l3_lkp_row     (l3_lkp_row),
+      .tmem_lpm_l3_lkp_row_s17 (l3_lkp_data),
+      .tmem_lpm_l3_lkp_err_s17 (l3_lkp_err),
+      .lpm_tmem_vrf_lkp_valid  (vrf_lkp_valid),
+      .lpm_tmem_vrf_lkp_row    (vrf_lkp_row),
+      .tmem_lpm_vrf_lkp_row_s17(vrf_lkp_data),
+      .tmem_lpm_vrf_lkp_err_s17(vrf_lkp_err),
+      .upd_tmem_l2_mnt_req     (l2_req),
+      .upd_tmem_l2_mnt_write   (l2_write),
+      .upd_tmem_l2_mnt_row     (l2_row),
+      .upd_tmem_l2_mnt_wmask   (l2_wmask),
+      .upd_tmem_l2_mnt_wdata   (l2_wdata),
+      .tmem_upd_l2_mnt_gnt     (l2_gnt),
+      .tmem_upd_l2_mnt_rvalid  (l2_rvalid),
+      .tmem_upd_l2_mnt_rdata   (l2_rdata),
+      .tmem_upd_l2_mnt_rerr    (l2_rerr),
+      .tmem_upd_l2_mnt_rfix    (l2_rfix),
+      .tmem_upd_l2_mnt_rraw    (l2_rraw),
+      .tmem_upd_l2_mnt_wdone   (l2_wdone),
+      .upd_tmem_l3_mnt_req     (l3_req),
+      .upd_tmem_l3_mnt_write   (l3_write),
+      .upd_tmem_l3_mnt_row     (l3_row),
+      .upd_tmem_l3_mnt_wmask   (l3_wmask),
+      .upd_tmem_l3_mnt_wdata   (l3_wdata),
+      .tmem_upd_l3_mnt_gnt     (l3_gnt),
+      .tmem_upd_l3_mnt_rvalid  (l3_rvalid),
+      .tmem_upd_l3_mnt_rdata   (l3_rdata),
+      .tmem_upd_l3_mnt_rerr    (l3_rerr),
+      .tmem_upd_l3_mnt_rfix    (l3_rfix),
+      .tmem_upd_l3_mnt_rraw    (l3_rraw),
+      .tmem_upd_l3_mnt_wdone   (l3_wdone),
+      .upd_tmem_vrf_mnt_req    (vrf_req),
+      .upd_tmem_vrf_mnt_write  (vrf_write),
+      .upd_tmem_vrf_mnt_row    (vrf_row),
+      .upd_tmem_vrf_mnt_wmask  (vrf_wmask),
+      .upd_tmem_vrf_mnt_wdata  (vrf_wdata),
+      .tmem_upd_vrf_mnt_gnt    (vrf_gnt),
+      .tmem_upd_vrf_mnt_rvalid (vrf_rvalid),
+      .tmem_upd_vrf_mnt_rdata  (vrf_rdata),
+      .tmem_upd_vrf_mnt_rerr   (vrf_rerr),
+      .tmem_upd_vrf_mnt_rfix   (vrf_rfix),
+      .tmem_upd_vrf_mnt_rraw   (vrf_rraw),
+      .tmem_upd_vrf_mnt_wdone  (vrf_wdone),
+      .host_tmem_err_inj       (err_inj),
+      .inj_hold                (inj_hold_q),
+      .inj_taken               (inj_taken),
+      .ecc_fix_count           (ecc_fix_count),
+      .ecc_err_count           (ecc_err_count),
+      .ecc_fix_any             (ecc_fix_any),
+      .ecc_err_any             (ecc_err_any),
+      .ecc_event               (ecc_event),
+      .mnt_stall               (mnt_stall)
+  );
+
+  kc_lpm_l1 u_l1 (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .upd_l1_we           (upd_l1_we),
+      .upd_l1_idx          (upd_l1_idx),
+      .upd_l1_entry        (upd_l1_entry),
+      .ctrl_all_txn_settle (ctrl_all_txn_settle),
+      .ctrl_all_txn_abort  (ctrl_all_txn_abort),
+      .l1_upd_entries      (l1_upd_entries),
+      .lpm_l1_lkp_valid_s5 (l1_lkp_valid),
+      .lpm_l1_lkp_parity_s5(l1_lkp_parity),
+      .lpm_l1_lkp_ipv6_s5  (l1_lkp_ipv6),
+      .lpm_l1_lkp_key_s5   (l1_lkp_key),
+      .l1_lpm_hit_s9       (l1_hit),
+      .l1_lpm_idx_s9       (l1_idx),
+      .l1_lpm_len_s9       (l1_len),
+      .l1_lpm_ver_s9       (l1_ver)
+  );
+
+  kc_lpm_lkp u_lkp (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .keybld_lpm_key_s4       (lkp_key_q),
+      .keybld_lpm_meta_s4      (lkp_meta_q),
+      .keybld_lpm_init_s4      (lkp_init_q),
+      .lpm_l1_lkp_valid_s5     (l1_lkp_valid),
+      .lpm_l1_lkp_parity_s5    (l1_lkp_parity),
+      .lpm_l1_lkp_ipv6_s5      (l1_lkp_ipv6),
+      .lpm_l1_lkp_key_s5       (l1_lkp_key),
+      .l1_lpm_hit_s9           (l1_hit),
+      .l1_lpm_len_s9           (l1_len),
+      .l1_lpm_ver_s9           (l1_ver),
+      .lpm_tmem_l2_lkp_valid   (l2_lkp_valid),
+      .lpm_tmem_l2_lkp_row     (l2_lkp_row),
+      .tmem_lpm_l2_lkp_row_s12 (l2_lkp_data),
+      .tmem_lpm_l2_lkp_err_s12 (l2_lkp_err),
+      .lpm_tmem_l3_lkp_valid   (l3_lkp_valid),
+      .lpm_tmem_l3_lkp_row     (l3_lkp_row),
+      .tmem_lpm_l3_lkp_row_s17 (l3_lkp_data),
+      .tmem_lpm_l3_lkp_err_s17 (l3_lkp_err),
+      .lpm_tmem_vrf_lkp_valid  (vrf_lkp_valid),
+      .lpm_tmem_vrf_lkp_row    (vrf_lkp_row),
+      .tmem_lpm_vrf_lkp_row_s17(vrf_lkp_data),
+      .tmem_lpm_vrf_lkp_err_s17(vrf_lkp_err),
+      .lpm_res_s19             (lpm_res)
+  );
+
+  // reference helpers
+  function automatic rkey_t route_key(input bit ipv6, input bit [11:0] vrf, input int len,
+                                      input bit [63:0] addr);
+    return {ipv6, vrf, 7'(len), addr};
+  endfunction
+
+  function automatic int bucket_id(input bit ipv6, input bit [11:0] vrf);
+    return {ipv6, vrf};
+  endfunction
+
+  function automatic bit [63:0] prefix_mask(input int len);
+    return (len == 0) ? 64'd0 : ~(64'hffff_ffff_ffff_ffff >> len);
+  endfunction
+
+  function automatic int len_max(input bit ipv6);
+    return ipv6 ? LPM_V6_LEN_MAX : LPM_V4_LEN_MAX;
+  endfunction
+
+  // longest match over the routes of the committed epoch
+  function automatic expect_t scan(input bit ipv6, input bit [11:0] vrf, input bit [63:0] addr);
+    expect_t result;
+    int best;
+    best = -1;
+    result = '0;
+    result.valid = 1'b1;
+    result.ipv6 = ipv6;
+    result.vrf = vrf;
+    result.addr = addr;
+    result.epoch = epoch;
+    foreach (scan_list[i]) begin
+      if ((scan_list[i].ipv6 == ipv6) && (scan_list[i].vrf == vrf) && (int'(scan_list[i].len) > best) &&
+          (((scan_list[i].addr ^ addr) & prefix_mask(
+              scan_list[i].len
+          )) == 64'd0)) begin
+        best = scan_list[i].len;
+        result.hit = 1'b1;
+        result.nexthop = scan_list[i].nexthop;
+        result.source = (best == 0) ? LPM_SRC_VRF_DEFAULT : LPM_SRC_L3;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic void rebuild_scan();
+    scan_list.delete();
+    foreach (committed[k]) begin
+      route_t r;
+      r.ipv6 = k[83];
+      r.vrf = k[82:71];
+      r.len = k[70:64];
+      r.addr = k[63:0];
+      r.nexthop = committed[k];
+      scan_list.push_back(r);
+    end
+  endfunction
+
+  // lookups in three cycles of four, the load of the lookup rate target, with keys near the pool routes
+  // a lookup stream that reads other rows of one sub-bank in every cycle holds off maintenance there
+  always @(posedge clk) begin
+    expect_t exp_new;
+    kc_lpm_key_t key;
+    key = '0;
+    exp_new = '0;
+    lkp_now = lkp_run && ($urandom_range(3) != 0);
+    if (lkp_now) begin
+      route_t r;
+      bit [63:0] addr;
+      if ((pool.size() != 0) && ($urandom_range(9) < 8)) begin
+        r = pool[$urandom_range(pool.size()-1)];
+        addr = r.addr | ({$urandom, $urandom} & ~prefix_mask(r.len));
+      end else begin
+        r.ipv6 = $urandom_range(1);
+        r.vrf  = (pool.size() != 0) ? pool[$urandom_range(pool.size()-1)].vrf : 12'($urandom);
+        addr   = {$urandom, $urandom};
+      end
+      if (!r.ipv6) begin
+        addr[31:0] = '0;
+      end
+      if (!r.ipv6 && (r.vrf == poisoned_vrf)) begin
+        r.vrf = r.vrf + 12'd1000;
+      end
+      key.valid = 1'b1;
+      key.ipv6  = r.ipv6;
+      key.vrf   = r.vrf;
+      key.addr  = addr;
+      exp_new   = scan(r.ipv6, r.vrf, addr);
+    end
+    lkp_key_q   <= key;
+    lkp_meta_q  <= '{valid: lkp_now, tag: '0, profile: '0, epoch: epoch};
+    lkp_init_q  <= lkp_run;
+    exp_pipe[0] <= exp_new;
+    for (int i = 1; i < LKP_DEPTH; i++) begin
+      exp_pipe[i] <= exp_pipe[i-1];
+    end
+  end
+
+  // result check, from the first lookup through the pipe on
+  always @(posedge clk) begin
+    if (!lkp_run) begin
+      run_cycles <= 0;
+    end else if (run_cycles <= LKP_DEPTH) begin
+      run_cycles <= run_cycles + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace && (vrf_req || vrf_rvalid || vrf_wdone)) begin
+      $display("%0t vrf req=%0d gnt=%0d write=%0d row=%0d rvalid=%0d wdone=%0d lkp=%0d/%0d", $time,
+               vrf_req, vrf_gnt, vrf_write, vrf_row, vrf_rvalid, vrf_wdone, vrf_lkp_valid,
+               vrf_lkp_row);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace && upd_l1_we) begin
+      $display("%0t l1 write %0d state %0d tag %0d nv %0d cur %b/%0d,%0d nxt %b/%0d,%0d", $time,
+               upd_l1_idx, upd_l1_entry.state, upd_l1_entry.tag, upd_l1_entry.next_valid,
+               upd_l1_entry.cur.row_valid, upd_l1_entry.cur.row[0], upd_l1_entry.cur.row[1],
+               upd_l1_entry.nxt.row_valid, upd_l1_entry.nxt.row[0], upd_l1_entry.nxt.row[1]);
+    end
+    for (int b = 0; b < L2_BANKS; b++) begin
+      if (trace && l2_req[b] && l2_gnt[b] && l2_write[b]) begin
+        $display("%0t l2 write bank %0d row %0d p0 %0d/%h/%0d p1 %0d/%h/%0d", $time, b, l2_row[b],
+                 l2_wdata[b][0].valid, l2_wdata[b][0].key, l2_wdata[b][0].bkt,
+                 l2_wdata[b][1].valid, l2_wdata[b][1].key, l2_wdata[b][1].bkt);
+      end
+    end
+    for (int h = 0; h < L3_HALVES; h++) begin
+      if (trace && l3_req[h] && l3_gnt[h]) begin
+        $display("%0t l3 %s half %0d row %0d mask %h s0 %0d/%0d", $time,
+                 l3_write[h] ? "write" : "read", h, l3_row[h], l3_wmask[h], l3_wdata[h][0].state,
+                 l3_wdata[h][0].len);
+      end
+    end
+    if (trace && u_dut.u_alloc.map_event) begin
+      $display(
+          "%0t alloc take2 %0d %0d/%0d rel2 %0d %0d/%0d take3 %0d %0d rel3 %0d %0d settle %0d abort %0d",
+          $time, u_dut.u_alloc.lpm_alloc_l2_take, u_dut.u_alloc.lpm_alloc_l2_take_bank,
+          u_dut.u_alloc.lpm_alloc_l2_take_row, u_dut.u_alloc.lpm_alloc_l2_release,
+          u_dut.u_alloc.lpm_alloc_l2_release_bank, u_dut.u_alloc.lpm_alloc_l2_release_row,
+          u_dut.u_alloc.lpm_alloc_l3_take, u_dut.u_alloc.lpm_alloc_l3_take_bkt,
+          u_dut.u_alloc.lpm_alloc_l3_release, u_dut.u_alloc.lpm_alloc_l3_release_bkt,
+          ctrl_all_txn_settle, ctrl_all_txn_abort);
+    end
+    if (trace && lpm_ctrl_done) begin
+      $display("%0t done %s change %0d", $time, lpm_ctrl_code.name(), lpm_ctrl_change);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace && (u_dut.state_q != u_dut.state_d)) begin
+      $display("%0t dut %s -> %s", $time, u_dut.state_q.name(), u_dut.state_d.name());
+    end
+  end
+
+  always @(posedge clk) begin
+    expect_t e;
+    e = exp_pipe[LKP_DEPTH-1];
+    if (e.valid && (run_cycles > LKP_DEPTH)) begin
+      lookups_checked++;
+      if (e.hit) begin
+        lookups_hit++;
+      end
+      if ((lpm_res.hit !== e.hit) || lpm_res.err ||
+          (e.hit && ((lpm_res.nexthop !== e.nexthop) || (lpm_res.source !== e.source)))) begin
+        fail_count++;
+        if (fail_count < 20) begin
+          $display(
+              "%0t FAIL lookup v6=%0d vrf=%0d addr=%h epoch=%0d: got hit=%0d err=%0d src=%0d nh=%h, want hit=%0d src=%0d nh=%h",
+              $time, e.ipv6, e.vrf, e.addr, e.epoch, lpm_res.hit, lpm_res.err, lpm_res.source,
+              lpm_res.nexthop, e.hit, e.source, e.nexthop);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inj_taken) begin
+      inj_seen <= 1'b1;
+    end
+  end
+
+  // copy-on-write: no command writes an l2 row that a lookup of the committed epoch can read
+  always @(posedge clk) begin
+    for (int b = 0; b < L2_BANKS; b++) begin
+      if (l2_req[b] && l2_gnt[b] && l2_write[b]) begin
+        l2_writes++;
+        for (int i = 0; i < L1_N; i++) begin
+          kc_lpm_l1_ver_t ver;
+          ver = (l1_upd_entries[i].next_valid && (l1_upd_entries[i].next_tag == epoch[0])) ?
+              l1_upd_entries[i].nxt : l1_upd_entries[i].cur;
+          if (entry_visible(
+                  l1_upd_entries[i].state, l1_upd_entries[i].tag, epoch[0]
+              ) && ver.row_valid[b] && (ver.row[b] == l2_row[b])) begin
+            fail_count++;
+            $display("FAIL l2 write to bank %0d row %0d, which committed entry %0d uses", b,
+                     l2_row[b], i);
+          end
+        end
+      end
+    end
+  end
+
+  // log rows of the open transaction
+  always @(posedge clk) begin
+    if (lpm_ctrl_log_valid) begin
+      log_q.push_back(lpm_ctrl_log_row);
+      cmd_log_rows++;
+    end
+  end
+
+  // l3 bucket allocation as documented: lowest free row, half 0 first for ipv4
+  function automatic bit bucket_take(input bit ipv6, input int b);
+    for (int r = 0; r < L3_ROWS; r++) begin
+      if (ipv6 && (r >= split_model) && !row_used[0][r] && !row_used[1][r]) begin
+        row_used[0][r] = 1'b1;
+        row_used[1][r] = 1'b1;
+        taken_rows.push_back(2 * r);
+        taken_rows.push_back(2 * r + 1);
+        bkt_o[b] = 2 * r;
+        return 1'b1;
+      end
+      if (!ipv6 && (r < split_model) && (!row_used[0][r] || !row_used[1][r])) begin
+        int h;
+        h = row_used[0][r] ? 1 : 0;
+        row_used[h][r] = 1'b1;
+        taken_rows.push_back(2 * r + h);
+        bkt_o[b] = 2 * r + h;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // an emptied bucket is free at once when this transaction took it, else after settle
+  function automatic void bucket_release(input bit ipv6, input int b);
+    int parts[$];
+    parts.push_back(bkt_o[b]);
+    if (ipv6) parts.push_back(bkt_o[b] + 1);
+    foreach (parts[p]) begin
+      int found[$];
+      found = taken_rows.find_first_index(x) with (x == parts[p]);
+      if (found.size() != 0) begin
+        taken_rows.delete(found[0]);
+        row_used[parts[p]%2][parts[p]/2] = 1'b0;
+      end else begin
+        released_rows.push_back(parts[p]);
+      end
+    end
+  endfunction
+
+  function automatic int vrf_routes(input bit ipv6, input bit [11:0] vrf);
+    int n;
+    n = 0;
+    foreach (open_set[k]) begin
+      if ((k[83] == ipv6) && (k[82:71] == vrf) && (k[70:64] != 0)) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic bit bucket_free(input bit ipv6);
+    for (int r = 0; r < L3_ROWS; r++) begin
+      if (ipv6 && (r >= split_model) && !row_used[0][r] && !row_used[1][r]) return 1'b1;
+      if (!ipv6 && (r < split_model) && (!row_used[0][r] || !row_used[1][r])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int pivot_count(input bit ipv6);
+    int n;
+    n = 0;
+    foreach (piv_o[b]) begin
+      if (piv_o[b] && ((b >> VRF_W) == int'(ipv6))) n++;
+    end
+    return n;
+  endfunction
+
+  // expected code of a route command, and the model update when it applies
+  function automatic void predict(input bit insert, input bit ipv6, input bit [11:0] vrf,
+                                  input int len, input bit [63:0] addr, input bit [15:0] nh,
+                                  input int log_space, output kc_rcode_e code, output bit change);
+    rkey_t k;
+    int b;
+    bit vis;
+    int log_need;
+    k = route_key(ipv6, vrf, len, addr);
+    b = bucket_id(ipv6, vrf);
+    vis = open_set.exists(k);
+    code = RC_OK;
+    change = 1'b0;
+    log_need = 0;
+    if (!occ.exists(b)) occ[b] = 0;
+    if ((len != 0) && (len <= len_max(
+            ipv6
+        )) && entry_o[ipv6] && piv_o.exists(
+            b
+        ) && piv_o[b] && poisoned.exists(
+            b
+        )) begin
+      code = RC_UNCORRECTABLE;
+      return;
+    end
+    if (!pend.exists(b)) pend[b] = 0;
+    if (!piv_o.exists(b)) piv_o[b] = 1'b0;
+    if (len > len_max(ipv6)) begin
+      code = RC_UNSUPPORTED_MASK;
+      return;
+    end
+    if (len == 0) begin
+      if (insert && vis && (open_set[k] == nh)) return;
+      if (!insert && !vis) begin
+        code = RC_NOT_FOUND;
+        return;
+      end
+      log_need = (vrf_logged.exists(vrf) && vrf_logged[vrf]) ? 0 : 1;
+      if (log_need > log_space) begin
+        code = RC_TXN_TOO_LARGE;
+        return;
+      end
+      vrf_logged[vrf] = 1'b1;
+      if (insert) open_set[k] = nh;
+      else open_set.delete(k);
+      change = 1'b1;
+      return;
+    end
+    if (!insert) begin
+      if (!vis) begin
+        code = RC_NOT_FOUND;
+        return;
+      end
+      if (padd.exists(k) && padd[k]) begin
+        padd[k] = 1'b0;
+        occ[b]--;
+        pend[b]--;
+      end else begin
+        log_need = (pend[b] > 0) ? 0 : (ipv6 ? 2 : 1);
+        if (log_need > log_space) begin
+          code = RC_TXN_TOO_LARGE;
+          return;
+        end
+        pend[b]++;
+      end
+      open_set.delete(k);
+      if (vrf_routes(ipv6, vrf) == 0) begin
+        bucket_release(ipv6, b);
+        piv_o[b] = 1'b0;
+        pivots_removed++;
+        if (pivot_count(ipv6) == 0) begin
+          entry_o[ipv6] = 1'b0;
+          entries_freed++;
+        end
+      end
+      change = 1'b1;
+      return;
+    end
+    if (vis && (open_set[k] == nh)) return;
+    if (!entry_o[ipv6] || !piv_o[b]) begin
+      if ((entry_o[ipv6] && (pivot_count(ipv6) >= PIVOTS_PER_ENTRY)) || !bucket_free(ipv6)) begin
+        code = RC_TABLE_FULL;
+        return;
+      end
+      log_need = ipv6 ? 2 : 1;
+      if (log_need > log_space) begin
+        code = RC_TXN_TOO_LARGE;
+        return;
+      end
+      void'(bucket_take(ipv6, b));
+      entry_o[ipv6] = 1'b1;
+      piv_o[b] = 1'b1;
+      occ[b] = 1;
+      pend[b] = 1;
+      padd[k] = 1'b1;
+      open_set[k] = nh;
+      change = 1'b1;
+      return;
+    end
+    if (vis && padd.exists(k) && padd[k]) begin
+      open_set[k] = nh;
+      change = 1'b1;
+      return;
+    end
+    if (occ[b] >= L3_SLOTS) begin
+      code = RC_TABLE_FULL;
+      return;
+    end
+    log_need = (pend[b] > 0) ? 0 : (ipv6 ? 2 : 1);
+    if (log_need > log_space) begin
+      code = RC_TXN_TOO_LARGE;
+      return;
+    end
+    pend[b] += vis ? 2 : 1;
+    occ[b]++;
+    padd[k] = 1'b1;
+    open_set[k] = nh;
+    change = 1'b1;
+  endfunction
+
+  // occupancy after the transaction ends
+  function automatic void recount();
+    occ.delete();
+    pend.delete();
+    padd.delete();
+    vrf_logged.delete();
+    taken_rows.delete();
+    released_rows.delete();
+    foreach (open_set[k]) begin
+      if (k[70:64] != 0) begin
+        int b;
+        b = bucket_id(k[83], k[82:71]);
+        if (!occ.exists(b)) occ[b] = 0;
+        occ[b]++;
+      end
+    end
+  endfunction
+
+  // controller model
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic send(input kc_opcode_e op, input bit ipv6, input bit [11:0] vrf, input int len,
+                      input bit [63:0] addr, input bit [15:0] nh, input int split_arg,
+                      output kc_rcode_e code, output bit change);
+    int space;
+    int wait_count;
+    @(negedge clk);
+    space = (log_space_force >= 0) ? log_space_force : (TXN_LOG_DEPTH - log_q.size());
+    ctrl_all_hdr = '0;
+    ctrl_all_hdr.opcode = op;
+    ctrl_all_hdr.flags[FLAG_LPM_IPV6] = ipv6;
+    ctrl_all_hdr.cookie = 16'(cmd_count);
+    if (op == OP_SET_SPLIT) begin
+      ctrl_all_hdr.arg = 32'(split_arg);
+    end else begin
+      ctrl_all_hdr.arg = {9'd0, 7'(len), nh};
+    end
+    ctrl_all_beats = '0;
+    ctrl_all_beats[0] = 64'(vrf) | (force_vrf_pad ? 64'h1000 : 64'h0);
+    ctrl_all_beats[1] = ipv6 ? addr : {32'd0, addr[63:32]};
+    ctrl_all_log_space = LOG_SPACE_W'(space);
+    ctrl_lpm_start = 1'b1;
+    cmd_log_rows = 0;
+    @(negedge clk);
+    ctrl_lpm_start = 1'b0;
+    wait_count = 0;
+    while (!lpm_ctrl_done) begin
+      @(negedge clk);
+      wait_count++;
+      if (wait_count > CMD_TIMEOUT) begin
+        $display("FAIL command timeout op=%h", op);
+        $finish;
+      end
+    end
+    code   = lpm_ctrl_code;
+    change = lpm_ctrl_change;
+    @(negedge clk);
+    cmd_count++;
+    code_seen[code]++;
+    if (!change && (cmd_log_rows != 0)) begin
+      fail_count++;
+      $display("FAIL a command without change logged %0d rows", cmd_log_rows);
+    end
+    if (cmd_log_rows > space) begin
+      fail_count++;
+      $display("FAIL %0d log rows with space %0d", cmd_log_rows, space);
+    end
+  endtask
+
+  task automatic route(input bit insert, input bit ipv6, input bit [11:0] vrf, input int len,
+                       input bit [63:0] addr, input bit [15:0] nh);
+    kc_rcode_e want;
+    kc_rcode_e got;
+    bit want_change;
+    bit got_change;
+    int space;
+    bit [63:0] masked;
+    masked = addr & prefix_mask(len);
+    if (!ipv6) masked[31:0] = '0;
+    space = (log_space_force >= 0) ? log_space_force : (TXN_LOG_DEPTH - log_q.size());
+    predict(insert, ipv6, vrf, len, masked, nh, space, want, want_change);
+    send(insert ? OP_LPM_INSERT : OP_LPM_DELETE, ipv6, vrf, len, addr, nh, 0, got, got_change);
+    if ((got != want) || (got_change != want_change)) begin
+      fail_count++;
+      $display("FAIL %s v6=%0d vrf=%0d /%0d %h nh=%h: code %s change %0d, want %s change %0d",
+               insert ? "insert" : "delete", ipv6, vrf, len, masked, nh, got.name(), got_change,
+               want.name(), want_change);
+    end
+    if (want_change) begin
+      txn_dirty = 1'b1;
+    end
+    if (insert && (len <= len_max(ipv6))) begin
+      route_t r;
+      r.ipv6 = ipv6;
+      r.vrf = vrf;
+      r.len = 7'(len);
+      r.addr = masked;
+      r.nexthop = nh;
+      pool.push_back(r);
+    end
+  endtask
+
+  task automatic set_split(input int target, input kc_rcode_e want);
+    kc_rcode_e got;
+    bit got_change;
+    send(OP_SET_SPLIT, 1'b0, '0, 0, '0, '0, target, got, got_change);
+    if ((got != want) || got_change) begin
+      fail_count++;
+      $display("FAIL set_split %0d: code %s, want %s", target, got.name(), want.name());
+    end
+    if (got == RC_OK) begin
+      split_model = target;
+    end
+    if (int'(lpm_split) != split_model) begin
+      fail_count++;
+      $display("FAIL split register %0d, want %0d", lpm_split, split_model);
+    end
+  endtask
+
+  // the split check of the model, every row between the two values free in both halves
+  function automatic kc_rcode_e split_expect(input int target);
+    int lo;
+    int hi;
+    if (target > L3_ROWS) return RC_BAD_COMMAND;
+    lo = (target < split_model) ? target : split_model;
+    hi = (target < split_model) ? split_model : target;
+    for (int r = lo; r < hi; r++) begin
+      if (row_used[0][r] || row_used[1][r]) return RC_TABLE_FULL;
+    end
+    return RC_OK;
+  endfunction
+
+  task automatic walk_log(input bit abort);
+    foreach (log_q[i]) begin
+      ctrl_lpm_settle_valid = 1'b1;
+      ctrl_all_settle_abort = abort;
+      ctrl_all_settle_row   = log_q[i];
+      while (!lpm_ctrl_settle_ready) @(negedge clk);
+      @(negedge clk);
+    end
+    ctrl_lpm_settle_valid = 1'b0;
+    while (!lpm_ctrl_settle_idle) @(negedge clk);
+    log_q.delete();
+  endtask
+
+  // commit flips the lookup parity, then settle after a drain
+  task automatic commit();
+    if (!txn_dirty) begin
+      recount();
+      return;
+    end
+    @(negedge clk);
+    epoch = epoch + 1'b1;
+    ctrl_all_parity = ~epoch[0];
+    committed = open_set;
+    entry_c = entry_o;
+    piv_c = piv_o;
+    bkt_c = bkt_o;
+    rebuild_scan();
+    wait_cycles(DRAIN_CYCLES);
+    ctrl_all_txn_settle = 1'b1;
+    @(negedge clk);
+    ctrl_all_txn_settle = 1'b0;
+    walk_log(1'b0);
+    foreach (released_rows[i]) begin
+      row_used[released_rows[i]%2][released_rows[i]/2] = 1'b0;
+    end
+    recount();
+    txn_dirty = 1'b0;
+    commits++;
+  endtask
+
+  task automatic abort();
+    @(negedge clk);
+    ctrl_all_txn_abort = 1'b1;
+    @(negedge clk);
+    ctrl_all_txn_abort = 1'b0;
+    walk_log(1'b1);
+    open_set = committed;
+    entry_o = entry_c;
+    piv_o = piv_c;
+    bkt_o = bkt_c;
+    foreach (taken_rows[i]) begin
+      row_used[taken_rows[i]%2][taken_rows[i]/2] = 1'b0;
+    end
+    recount();
+    txn_dirty = 1'b0;
+    aborts++;
+  endtask
+
+  task automatic route1(input bit insert, input bit ipv6, input bit [11:0] vrf, input int len,
+                        input bit [63:0] addr, input bit [15:0] nh);
+    route(insert, ipv6, vrf, len, addr, nh);
+    commit();
+  endtask
+
+  // directed cases
+  task automatic case_defaults();
+    route1(1, 0, 12'd5, 0, 64'd0, 16'h0100);
+    route1(1, 0, 12'd5, 32, 64'h0a00_0001_0000_0000, 16'h0101);
+    route1(1, 0, 12'd5, 8, 64'h0a00_0000_0000_0000, 16'h0102);
+    route1(1, 0, 12'd5, 24, 64'h0a00_0100_0000_0000, 16'h0103);
+    route1(1, 1, 12'd5, 0, 64'd0, 16'h0200);
+    route1(1, 1, 12'd5, 64, 64'h2001_0db8_0000_0001, 16'h0201);
+    route1(1, 1, 12'd5, 16, 64'h2001_0000_0000_0000, 16'h0202);
+    route1(1, 1, 12'd5, 48, 64'h2001_0db8_0000_0000, 16'h0203);
+    route1(1, 0, 12'd6, 0, 64'd0, 16'h0300);
+    route1(1, 0, 12'd6, 32, 64'h0a00_0001_0000_0000, 16'h0301);
+    route1(1, 1, 12'd7, 0, 64'd0, 16'h0400);
+    wait_cycles(200);
+    route1(0, 0, 12'd5, 0, 64'd0, 16'h0);
+    route1(1, 0, 12'd5, 0, 64'd0, 16'h0110);
+    route1(1, 0, 12'd5, 0, 64'd0, 16'h0110);
+    route1(0, 1, 12'd5, 64, 64'h2001_0db8_0000_0001, 16'h0);
+    wait_cycles(200);
+  endtask
+
+  task automatic bad_vrf_beat();
+    kc_rcode_e got;
+    bit got_change;
+    force_vrf_pad = 1'b1;
+    send(OP_LPM_INSERT, 1'b0, 12'd5, 24, 64'h0a0a_0000_0000_0000, 16'h0999, 0, got, got_change);
+    force_vrf_pad = 1'b0;
+    if ((got != RC_BAD_COMMAND) || got_change) begin
+      fail_count++;
+      $display("FAIL vrf beat with bits above the vrf: code %s, want BAD_COMMAND", got.name());
+    end
+  endtask
+
+  // the last route of a family removes its pivot and frees the entry, committed or within one transaction
+  task automatic case_empty();
+    route1(1, 1, 12'd9, 32, 64'h2009_0000_0000_0000, 16'h0901);
+    wait_cycles(60);
+    route1(0, 1, 12'd9, 32, 64'h2009_0000_0000_0000, 16'h0);
+    wait_cycles(60);
+    route(1, 1, 12'd9, 40, 64'h2009_0100_0000_0000, 16'h0902);
+    route(0, 1, 12'd9, 40, 64'h2009_0100_0000_0000, 16'h0);
+    route(1, 1, 12'd9, 44, 64'h2009_0100_0000_0000, 16'h0903);
+    commit();
+    wait_cycles(60);
+    route(0, 1, 12'd9, 44, 64'h2009_0100_0000_0000, 16'h0);
+    abort();
+    wait_cycles(60);
+    route(0, 1, 12'd9, 44, 64'h2009_0100_0000_0000, 16'h0);
+    route(1, 1, 12'd10, 44, 64'h2009_0100_0000_0000, 16'h0904);
+    commit();
+    wait_cycles(60);
+  endtask
+
+  task automatic case_errors();
+    bad_vrf_beat();
+    route1(0, 0, 12'd5, 16, 64'h0b0b_0000_0000_0000, 16'h0);
+    route1(0, 0, 12'd900, 16, 64'h0b0b_0000_0000_0000, 16'h0);
+    route1(0, 1, 12'd9, 0, 64'h0, 16'h0);
+    route1(1, 0, 12'd5, 33, 64'h0a00_0001_0000_0000, 16'h0999);
+    route1(1, 1, 12'd5, 65, 64'h2001_0db8_0000_0001, 16'h0999);
+    route1(0, 1, 12'd5, 70, 64'h2001_0db8_0000_0001, 16'h0999);
+  endtask
+
+  task automatic case_bucket_full();
+    for (int i = 0; i < L3_SLOTS + 2; i++) begin
+      route1(1, 0, 12'd20, 16 + i, 64'hc0a8_0000_0000_0000 | (64'(i) << 40), 16'(16'h2000 + i));
+    end
+    route1(1, 0, 12'd20, 16, 64'hc0a8_0000_0000_0000, 16'h2fff);
+    route1(0, 0, 12'd20, 17, 64'hc0a8_0100_0000_0000, 16'h0);
+    route1(1, 0, 12'd20, 16, 64'hc0a8_0000_0000_0000, 16'h2ffe);
+    route(1, 0, 12'd20, 30, 64'hc0a8_ff00_0000_0000, 16'h2a00);
+    route(1, 0, 12'd20, 30, 64'hc0a8_ff00_0000_0000, 16'h2a01);
+    route(0, 0, 12'd20, 30, 64'hc0a8_ff00_0000_0000, 16'h0);
+    route(1, 0, 12'd20, 31, 64'hc0a8_ff00_0000_0000, 16'h2a02);
+    commit();
+    wait_cycles(100);
+  endtask
+
+  task automatic case_many_vrfs();
+    for (int v = 0; v < PIVOTS_PER_ENTRY + 4; v++) begin
+      route1(1, 0, 12'(100 + v), 24, 64'h0a0a_0a00_0000_0000, 16'(16'h3000 + v));
+    end
+    for (int v = 0; v < 8; v++) begin
+      route(1, 0, 12'(100 + v), 28, 64'h0a0a_0a10_0000_0000, 16'(16'h3100 + v));
+    end
+    commit();
+    wait_cycles(100);
+  endtask
+
+  task automatic case_log_space();
+    log_space_force = 0;
+    route1(1, 0, 12'd5, 20, 64'h0c0c_0000_0000_0000, 16'h0501);
+    route1(1, 1, 12'd5, 20, 64'h2002_0000_0000_0000, 16'h0502);
+    route1(1, 0, 12'd300, 0, 64'h0, 16'h0503);
+    log_space_force = 1;
+    route1(1, 1, 12'd5, 24, 64'h2002_0000_0000_0000, 16'h0504);
+    route1(1, 0, 12'd5, 21, 64'h0c0c_0000_0000_0000, 16'h0505);
+    log_space_force = -1;
+  endtask
+
+  task automatic case_split();
+    set_split(L3_ROWS + 1, RC_BAD_COMMAND);
+    set_split(split_model + 4, split_expect(split_model + 4));
+    set_split(split_model - 4, split_expect(split_model - 4));
+    set_split(3000, split_expect(3000));
+    route1(1, 1, 12'd40, 32, 64'h2003_0000_0000_0000, 16'h0601);
+    set_split(3001, split_expect(3001));
+    set_split(2999, split_expect(2999));
+    set_split(2, split_expect(2));
+    set_split(2999, split_expect(2999));
+    wait_cycles(100);
+  endtask
+
+  // random mixes over nested prefixes in a few vrfs of each family
+  task automatic case_random(input int ops);
+    bit [63:0] base[8];
+    for (int i = 0; i < 8; i++) begin
+      base[i] = {$urandom, $urandom};
+    end
+    for (int n = 0; n < ops; n++) begin
+      int txn_len;
+      txn_len = $urandom_range(3) + 1;
+      for (int c = 0; c < txn_len; c++) begin
+        bit ipv6;
+        bit [11:0] vrf;
+        int len;
+        bit [63:0] addr;
+        bit insert;
+        ipv6 = $urandom_range(1);
+        vrf  = ipv6 ? 12'(200 + $urandom_range(5)) : 12'(100 + $urandom_range(11));
+        len  = (($urandom_range(19) == 0) ? 0 : $urandom_range(len_max(ipv6) - 1) + 1);
+        addr = base[$urandom_range(7)] ^ ({$urandom, $urandom} >> ($urandom_range(40) + 16));
+        if (!ipv6) addr[31:0] = '0;
+        insert = ($urandom_range(99) < 55);
+        if (!insert && (open_set.size() != 0) && ($urandom_range(9) < 7)) begin
+          int pick;
+          int i;
+          pick = $urandom_range(open_set.size() - 1);
+          i = 0;
+          foreach (open_set[k]) begin
+            if (i == pick) begin
+              ipv6 = k[83];
+              vrf  = k[82:71];
+              len  = k[70:64];
+              addr = k[63:0];
+            end
+            i++;
+          end
+        end
+        if (insert && ($urandom_range(9) == 0) && (open_set.size() != 0)) begin
+          rkey_t k;
+          if (open_set.first(k)) begin
+            ipv6 = k[83];
+            vrf  = k[82:71];
+            len  = k[70:64];
+            addr = k[63:0];
+          end
+        end
+        route(insert, ipv6, vrf, len, addr, 16'($urandom));
+      end
+      if ($urandom_range(9) == 0) begin
+        abort();
+      end else begin
+        commit();
+      end
+      wait_cycles($urandom_range(8));
+    end
+  endtask
+
+  // a double-bit error in an empty slot of a bucket row fails every later command on that bucket
+  task automatic case_uncorrectable();
+    poisoned_vrf = 12'd150;
+    wait_cycles(LKP_DEPTH + 4);
+    route1(1, 0, poisoned_vrf, 20, 64'h0d0d_0000_0000_0000, 16'h0700);
+    @(negedge clk);
+    err_inj = '0;
+    err_inj.arm = 1'b1;
+    err_inj.table_id = TBL_L3;
+    err_inj.slot = 4'd15;
+    err_inj.double_bit = 1'b1;
+    err_inj.bit_a = 10'd3;
+    err_inj.bit_b = 10'd9;
+    inj_seen = 1'b0;
+    route(1, 0, poisoned_vrf, 22, 64'h0d0d_0400_0000_0000, 16'h0701);
+    err_inj.arm = 1'b0;
+    if (!inj_seen) begin
+      fail_count++;
+      $display("FAIL the armed error was not taken");
+    end
+    commit();
+    poisoned[bucket_id(0, poisoned_vrf)] = 1'b1;
+    route1(1, 0, poisoned_vrf, 26, 64'h0d0d_0440_0000_0000, 16'h0702);
+    route1(0, 0, poisoned_vrf, 20, 64'h0d0d_0000_0000_0000, 16'h0);
+    route1(1, 0, poisoned_vrf, 22, 64'h0d0d_0400_0000_0000, 16'h0701);
+    route1(1, 0, 12'd111, 27, 64'h0d0d_0440_0000_0000, 16'h0703);
+    wait_cycles(100);
+  endtask
+
+  initial begin
+    lkp_run = 1'b0;
+    trace = $test$plusargs("trace");
+    epoch = '0;
+    ctrl_lpm_start = 1'b0;
+    ctrl_all_hdr = '0;
+    ctrl_all_beats = '0;
+    ctrl_all_parity = 1'b1;
+    ctrl_all_log_space = '0;
+    ctrl_lpm_settle_valid = 1'b0;
+    ctrl_all_settle_abort = 1'b0;
+    ctrl_all_settle_row = '0;
+    ctrl_all_txn_settle = 1'b0;
+    ctrl_all_txn_abort = 1'b0;
+    err_inj = '0;
+    split_model = L3_ROWS;
+    poisoned_vrf = 12'hfff;
+    force_vrf_pad = 1'b0;
+    log_space_force = -1;
+    txn_dirty = 1'b0;
+    entry_c = '{0, 0};
+    entry_o = '{0, 0};
+    for (int r = 0; r < L3_ROWS; r++) begin
+      row_used[0][r] = 1'b0;
+      row_used[1][r] = 1'b0;
+    end
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (init_busy_q) @(negedge clk);
+    wait_cycles(4);
+    lkp_run = 1'b1;
+
+    route1(1, 1, 12'd1, 16, 64'h2001_0000_0000_0000, 16'h0001);
+    set_split(4096, split_expect(4096));
+    case_empty();
+    if ($test$plusargs("empty_only")) $finish;
+    case_defaults();
+    case_errors();
+    case_bucket_full();
+    case_many_vrfs();
+    case_log_space();
+    case_split();
+    case_random(RANDOM_OPS);
+    case_uncorrectable();
+
+    wait_cycles(LKP_DEPTH + 8);
+    lkp_run = 1'b0;
+    wait_cycles(LKP_DEPTH + 8);
+    $display("commands %0d, commits %0d, aborts %0d, lookups %0d (%0d hits)", cmd_count, commits,
+             aborts, lookups_checked, lookups_hit);
+    $display("pivots removed %0d, entries freed %0d, l2 row writes %0d", pivots_removed,
+             entries_freed, l2_writes);
+    for (int c = 0; c < RCODE_N; c++) begin
+      $display("  code %s: %0d", kc_rcode_e'(c), code_seen[c]);
+    end
+    if ((code_seen[RC_OK] == 0) || (code_seen[RC_TABLE_FULL] == 0) || (code_seen[RC_NOT_FOUND] == 0) ||
+        (code_seen[RC_UNSUPPORTED_MASK] == 0) || (code_seen[RC_TXN_TOO_LARGE] == 0) ||
+        (code_seen[RC_UNCORRECTABLE] < 3) || (code_seen[RC_BAD_COMMAND] == 0) ||
+        (lookups_hit < 1000) || (pivots_removed == 0) || (entries_freed == 0)) begin
+      fail_count++;
+      $display("FAIL coverage: a result code or the lookup hits were not reached");
+    end
+    if (fail_count == 0) begin
+      $display("PASS kc_upd_lpm_tb");
+    end else begin
+      $display("FAIL kc_upd_lpm_tb: %0d failures", fail_count);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,220 @@
+module kc_upd_lpm_chk
+  import kc_pkg::*;
+  import kc_upd_lpm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic        ctrl_lpm_start,
+    input kc_cmd_hdr_t ctrl_all_hdr,
+    input logic        ctrl_all_parity,
+    input logic        lpm_ctrl_done,
+    input kc_rcode_e   lpm_ctrl_code,
+    input logic        lpm_ctrl_change,
+    input logic        lpm_ctrl_log_valid,
+    // only the table of a log row is checked
+    // verilator lint_off UNUSEDSIGNAL
+    input kc_txn_row_t lpm_ctrl_log_row,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic        ctrl_lpm_settle_valid,
+    input logic        ctrl_all_settle_abort,
+    input kc_txn_row_t ctrl_all_settle_row,
+    input logic        lpm_ctrl_settle_ready,
+    input logic        lpm_ctrl_settle_idle,
+    input logic        ctrl_all_txn_settle,
+    input logic        ctrl_all_txn_abort,
+
+    input logic             upd_l1_we,
+    // verilator lint_off UNUSEDSIGNAL
+    input kc_lpm_l1_entry_t upd_l1_entry,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                               upd_tmem_l2_mnt_req   [ L2_BANKS],
+    input logic                               upd_tmem_l2_mnt_write [ L2_BANKS],
+    input logic            [    L2_ROW_W-1:0] upd_tmem_l2_mnt_row   [ L2_BANKS],
+    input logic                               tmem_upd_l2_mnt_gnt   [ L2_BANKS],
+    input logic                               upd_tmem_l3_mnt_req   [L3_HALVES],
+    input logic                               upd_tmem_l3_mnt_write [L3_HALVES],
+    input logic            [    L3_ROW_W-1:0] upd_tmem_l3_mnt_row   [L3_HALVES],
+    input logic            [    L3_SLOTS-1:0] upd_tmem_l3_mnt_wmask [L3_HALVES],
+    input kc_lpm_l3_row_t                     upd_tmem_l3_mnt_wdata [L3_HALVES],
+    input logic                               tmem_upd_l3_mnt_gnt   [L3_HALVES],
+    input logic                               upd_tmem_vrf_mnt_req,
+    input logic                               upd_tmem_vrf_mnt_write,
+    input logic            [       VRF_W-1:0] upd_tmem_vrf_mnt_row,
+    input logic            [VRF_FAMILIES-1:0] upd_tmem_vrf_mnt_wmask,
+    input kc_lpm_vrf_row_t                    upd_tmem_vrf_mnt_wdata,
+    input logic                               tmem_upd_vrf_mnt_gnt,
+
+    input kc_upd_lpm_state_e state_q
+);
+
+  logic lpm_idle;
+  logic lpm_apply;
+  logic reset_active;
+  logic [L3_HALVES-1:0] l3_cmd_write_ok;
+  logic [L3_HALVES-1:0] l3_settle_write_ok;
+  logic vrf_cmd_write_ok;
+
+  assign lpm_idle = (state_q == LPM_IDLE);
+  assign lpm_apply = (state_q == LPM_APPLY) || (state_q == LPM_APPLY_WAIT);
+  assign reset_active = !rst_n;
+
+  // written route slots carry the open transaction's tag, settled slots no pending state
+  always_comb begin
+    for (int h = 0; h < L3_HALVES; h++) begin
+      l3_cmd_write_ok[h]    = 1'b1;
+      l3_settle_write_ok[h] = 1'b1;
+      for (int s = 0; s < L3_SLOTS; s++) begin
+        if (upd_tmem_l3_mnt_wmask[h][s]) begin
+          if (!((upd_tmem_l3_mnt_wdata[h][s].state == ST_EMPTY) ||
+                (((upd_tmem_l3_mnt_wdata[h][s].state == ST_PEND_ADD) ||
+                  (upd_tmem_l3_mnt_wdata[h][s].state == ST_PEND_DEL)) &&
+                 (upd_tmem_l3_mnt_wdata[h][s].tag == ctrl_all_parity)))) begin
+            l3_cmd_write_ok[h] = 1'b0;
+          end
+          if (!((upd_tmem_l3_mnt_wdata[h][s].state == ST_EMPTY) ||
+                (upd_tmem_l3_mnt_wdata[h][s].state == ST_VALID))) begin
+            l3_settle_write_ok[h] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    vrf_cmd_write_ok = 1'b1;
+    for (int f = 0; f < VRF_FAMILIES; f++) begin
+      if (upd_tmem_vrf_mnt_wmask[f] && (!upd_tmem_vrf_mnt_wdata[f].next_pending ||
+                                         (upd_tmem_vrf_mnt_wdata[f].next_tag != ctrl_all_parity))) begin
+        vrf_cmd_write_ok = 1'b0;
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (reset_active);
+
+  // command handshake
+  a_start_idle :
+  assert property (ctrl_lpm_start |-> lpm_idle);
+  a_done_pulse :
+  assert property (lpm_ctrl_done |=> !lpm_ctrl_done && lpm_idle);
+  a_change_ok :
+  assert property (lpm_ctrl_done && lpm_ctrl_change |-> lpm_ctrl_code == RC_OK);
+  a_hdr_stable :
+  assert property (!lpm_idle && !$past(
+      lpm_idle
+  ) |-> $stable(
+      ctrl_all_hdr
+  ) && $stable(
+      ctrl_all_parity
+  ));
+  a_no_overlap :
+  assert property (ctrl_lpm_start |-> !ctrl_lpm_settle_valid && lpm_ctrl_settle_idle);
+
+  // writes only after the plan accepted the command
+  a_l1_write_apply :
+  assert property (upd_l1_we |-> (state_q == LPM_APPLY));
+  a_l1_write_tag :
+  assert property (upd_l1_we |->
+      (((upd_l1_entry.state == ST_PEND_ADD) || (upd_l1_entry.state == ST_PEND_DEL)) &&
+       (upd_l1_entry.tag == ctrl_all_parity)) ||
+      (upd_l1_entry.next_valid && (upd_l1_entry.next_tag == ctrl_all_parity)) ||
+      (upd_l1_entry == '0));
+  a_log_apply :
+  assert property (lpm_ctrl_log_valid |-> lpm_apply);
+  a_log_table :
+  assert property (lpm_ctrl_log_valid |->
+      (lpm_ctrl_log_row.table_id == TBL_L3) || (lpm_ctrl_log_row.table_id == TBL_VRF));
+
+  // settle intake
+  a_settle_idle :
+  assert property (ctrl_lpm_settle_valid && lpm_ctrl_settle_ready |-> lpm_idle);
+  a_settle_hold :
+  assert property (ctrl_lpm_settle_valid && !lpm_ctrl_settle_ready |=>
+      ctrl_lpm_settle_valid && $stable(
+      ctrl_all_settle_row
+  ) && $stable(
+      ctrl_all_settle_abort
+  ));
+  a_txn_end_idle :
+  assert property (ctrl_all_txn_settle || ctrl_all_txn_abort |-> lpm_idle);
+  a_txn_end_once :
+  assert property (!(ctrl_all_txn_settle && ctrl_all_txn_abort));
+
+  // maintenance ports, previous request kept in flops
+  for (genvar b = 0; b < L2_BANKS; b++) begin : g_l2
+    logic                wait_q;
+    logic                write_q;
+    logic [L2_ROW_W-1:0] row_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q  <= 1'b0;
+        write_q <= 1'b0;
+        row_q   <= '0;
+      end else begin
+        wait_q  <= upd_tmem_l2_mnt_req[b] && !tmem_upd_l2_mnt_gnt[b];
+        write_q <= upd_tmem_l2_mnt_write[b];
+        row_q   <= upd_tmem_l2_mnt_row[b];
+      end
+    end
+
+    a_req_hold :
+    assert property (wait_q |-> upd_tmem_l2_mnt_req[b] && (upd_tmem_l2_mnt_row[b] == row_q) &&
+        (upd_tmem_l2_mnt_write[b] == write_q));
+    a_write_apply :
+    assert property (upd_tmem_l2_mnt_req[b] && upd_tmem_l2_mnt_write[b] |-> lpm_apply);
+  end
+
+  for (genvar h = 0; h < L3_HALVES; h++) begin : g_l3
+    logic                wait_q;
+    logic                write_q;
+    logic [L3_ROW_W-1:0] row_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q  <= 1'b0;
+        write_q <= 1'b0;
+        row_q   <= '0;
+      end else begin
+        wait_q  <= upd_tmem_l3_mnt_req[h] && !tmem_upd_l3_mnt_gnt[h];
+        write_q <= upd_tmem_l3_mnt_write[h];
+        row_q   <= upd_tmem_l3_mnt_row[h];
+      end
+    end
+
+    a_req_hold :
+    assert property (wait_q |-> upd_tmem_l3_mnt_req[h] && (upd_tmem_l3_mnt_row[h] == row_q) &&
+        (upd_tmem_l3_mnt_write[h] == write_q));
+    a_write_cmd :
+    assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && !lpm_idle |->
+        lpm_apply && l3_cmd_write_ok[h]);
+    a_write_settle :
+    assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && lpm_idle |->
+        l3_settle_write_ok[h]);
+  end
+
+  a_vrf_req_hold :
+  assert property (upd_tmem_vrf_mnt_req && !tmem_upd_vrf_mnt_gnt |=>
+      upd_tmem_vrf_mnt_req && $stable(
+      upd_tmem_vrf_mnt_row
+  ) && $stable(
+      upd_tmem_vrf_mnt_write
+  ));
+  a_vrf_write_cmd :
+  assert property (upd_tmem_vrf_mnt_req && upd_tmem_vrf_mnt_write && !lpm_idle |->
+      lpm_apply && vrf_cmd_write_ok);
+
+  c_split :
+  cover property (lpm_ctrl_done && (state_q == LPM_DONE) && (ctrl_all_hdr.opcode == OP_SET_SPLIT) &&
+      (lpm_ctrl_code == RC_OK));
+  c_table_full :
+  cover property (lpm_ctrl_done && (lpm_ctrl_code == RC_TABLE_FULL));
+  c_abort_row :
+  cover property (ctrl_lpm_settle_valid && lpm_ctrl_settle_ready && ctrl_all_settle_abort);
+
+endmodule

@@ -1,0 +1,664 @@
+module kc_upd_lpm
+  import kc_pkg::*;
+  import kc_upd_lpm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                                  ctrl_lpm_start,
+    // the cookie stays with the controller
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kc_cmd_hdr_t                           ctrl_all_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // a route command has two beats after the header
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [CMD_BEATS_MAX-1:0][63:0] ctrl_all_beats,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                  ctrl_all_parity,
+    input  logic        [  LOG_SPACE_W-1:0]       ctrl_all_log_space,
+    output logic                                  lpm_ctrl_done,
+    output kc_rcode_e                             lpm_ctrl_code,
+    output logic                                  lpm_ctrl_change,
+    output logic                                  lpm_ctrl_log_valid,
+    output kc_txn_row_t                           lpm_ctrl_log_row,
+
+    input  logic        ctrl_lpm_settle_valid,
+    input  logic        ctrl_all_settle_abort,
+    input  kc_txn_row_t ctrl_all_settle_row,
+    output logic        lpm_ctrl_settle_ready,
+    output logic        lpm_ctrl_settle_idle,
+    input  logic        ctrl_all_txn_settle,
+    input  logic        ctrl_all_txn_abort,
+
+    output logic                            upd_l1_we,
+    output logic             [L1_IDX_W-1:0] upd_l1_idx,
+    output kc_lpm_l1_entry_t                upd_l1_entry,
+    input  kc_lpm_l1_entry_t                l1_upd_entries[L1_N],
+
+    output logic                           upd_tmem_l2_mnt_req   [L2_BANKS],
+    output logic                           upd_tmem_l2_mnt_write [L2_BANKS],
+    output logic           [ L2_ROW_W-1:0] upd_tmem_l2_mnt_row   [L2_BANKS],
+    output logic           [L2_PIVOTS-1:0] upd_tmem_l2_mnt_wmask [L2_BANKS],
+    output kc_lpm_l2_row_t                 upd_tmem_l2_mnt_wdata [L2_BANKS],
+    input  logic                           tmem_upd_l2_mnt_gnt   [L2_BANKS],
+    input  logic                           tmem_upd_l2_mnt_rvalid[L2_BANKS],
+    input  kc_lpm_l2_row_t                 tmem_upd_l2_mnt_rdata [L2_BANKS],
+    input  logic           [L2_PIVOTS-1:0] tmem_upd_l2_mnt_rerr  [L2_BANKS],
+    input  logic                           tmem_upd_l2_mnt_wdone [L2_BANKS],
+
+    output logic                          upd_tmem_l3_mnt_req   [L3_HALVES],
+    output logic                          upd_tmem_l3_mnt_write [L3_HALVES],
+    output logic           [L3_ROW_W-1:0] upd_tmem_l3_mnt_row   [L3_HALVES],
+    output logic           [L3_SLOTS-1:0] upd_tmem_l3_mnt_wmask [L3_HALVES],
+    output kc_lpm_l3_row_t                upd_tmem_l3_mnt_wdata [L3_HALVES],
+    input  logic                          tmem_upd_l3_mnt_gnt   [L3_HALVES],
+    input  logic                          tmem_upd_l3_mnt_rvalid[L3_HALVES],
+    input  kc_lpm_l3_row_t                tmem_upd_l3_mnt_rdata [L3_HALVES],
+    input  logic           [L3_SLOTS-1:0] tmem_upd_l3_mnt_rerr  [L3_HALVES],
+    input  logic                          tmem_upd_l3_mnt_wdone [L3_HALVES],
+
+    output logic                               upd_tmem_vrf_mnt_req,
+    output logic                               upd_tmem_vrf_mnt_write,
+    output logic            [       VRF_W-1:0] upd_tmem_vrf_mnt_row,
+    output logic            [VRF_FAMILIES-1:0] upd_tmem_vrf_mnt_wmask,
+    output kc_lpm_vrf_row_t                    upd_tmem_vrf_mnt_wdata,
+    input  logic                               tmem_upd_vrf_mnt_gnt,
+    input  logic                               tmem_upd_vrf_mnt_rvalid,
+    input  kc_lpm_vrf_row_t                    tmem_upd_vrf_mnt_rdata,
+    input  logic            [VRF_FAMILIES-1:0] tmem_upd_vrf_mnt_rerr,
+    input  logic                               tmem_upd_vrf_mnt_wdone,
+
+    output logic [L3_ROW_W-1:0] upd_all_lpm_split
+);
+
+  localparam logic [LPM_KEY_LEN_W-1:0] VrfKeyLen = LPM_KEY_LEN_W'(VRF_W);
+
+  kc_upd_lpm_state_e                                     state_q;
+  kc_upd_lpm_state_e                                     state_d;
+
+  // command
+  kc_upd_lpm_cmd_t                                       cmd_d;
+  kc_upd_lpm_cmd_t                                       cmd_q;
+  kc_lpm_full_key_t                                      cmd_key;
+  logic                                                  op_route_q;
+  logic                                                  op_split_q;
+  logic               [     L3_ROW_W-1:0]                split_target_q;
+  logic                                                  split_range_q;
+  logic                                                  len_ok;
+  logic                                                  parity;
+  kc_rcode_e                                             code_q;
+  logic                                                  change_q;
+
+  // search results
+  logic                                                  search_valid;
+  logic                                                  search_found;
+  logic               [     L1_IDX_W-1:0]                search_idx;
+  kc_lpm_l1_entry_t                                      search_entry;
+  logic                                                  search_free_found;
+  logic               [     L1_IDX_W-1:0]                search_free_idx;
+  logic               [     L1_IDX_W-1:0]                entry_idx_q;
+  kc_lpm_l1_entry_t                                      entry_q;
+  logic                                                  l1_free_q;
+  logic               [     L1_IDX_W-1:0]                l1_free_idx_q;
+  // the default of the version is the plan's concern
+  /* verilator lint_off UNUSEDSIGNAL */
+  kc_lpm_l1_ver_t                                        version;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                  pivot_valid;
+  kc_upd_lpm_pivots_t                                    pivots;
+  logic                                                  bucket_valid;
+  kc_upd_lpm_bucket_t                                    bucket;
+  logic                                                  half_q;
+
+  // free maps
+  logic                                                  alloc_ready;
+  logic               [       L2_ROW_W:0]                alloc_l2_count    [ L2_BANKS];
+  logic               [     L2_BANKS-1:0]                alloc_l2_free;
+  logic               [     L2_ROW_W-1:0]                alloc_l2_row      [ L2_BANKS];
+  logic               [     L2_BANKS-1:0]                alloc_l2_private;
+  logic               [     L2_ROW_W-1:0]                probe_row         [ L2_BANKS];
+  logic                                                  alloc_l3_free;
+  logic               [     L3_BKT_W-1:0]                alloc_l3_bkt;
+  logic                                                  alloc_split_ok;
+  logic               [     L3_ROW_W-1:0]                split;
+  logic                                                  split_we;
+
+  // ports
+  logic                                                  cmd_l2_issue      [ L2_BANKS];
+  logic                                                  cmd_l2_write;
+  logic               [     L2_ROW_W-1:0]                cmd_l2_row        [ L2_BANKS];
+  logic                                                  cmd_l3_issue      [L3_HALVES];
+  logic                                                  cmd_l3_write;
+  logic               [     L3_ROW_W-1:0]                cmd_l3_row;
+  logic                                                  cmd_vrf_issue;
+  logic                                                  cmd_vrf_write;
+  logic               [     L2_BANKS-1:0]                l2_idle;
+  // l2 reads finish together and are waited for as a group
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [     L2_BANKS-1:0]                l2_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  kc_lpm_l2_row_t                                        l2_rdata          [ L2_BANKS];
+  logic               [     L2_BANKS-1:0][L2_PIVOTS-1:0] l2_rerr;
+  logic               [    L3_HALVES-1:0]                l3_idle;
+  logic                                                  l3_done           [L3_HALVES];
+  kc_lpm_l3_row_t                                        l3_rdata          [L3_HALVES];
+  logic               [     L3_SLOTS-1:0]                l3_rerr           [L3_HALVES];
+  logic               [    L3_HALVES-1:0][ L3_SLOTS-1:0] l3_rerr_packed;
+  logic                                                  vrf_idle;
+  logic                                                  vrf_done;
+  kc_lpm_vrf_row_t                                       vrf_rdata;
+  logic               [ VRF_FAMILIES-1:0]                vrf_rerr;
+  logic                                                  ports_idle;
+
+  // settle lanes
+  logic                                                  settle_l3_issue   [L3_HALVES];
+  logic                                                  settle_l3_write   [L3_HALVES];
+  logic               [     L3_ROW_W-1:0]                settle_l3_row     [L3_HALVES];
+  logic               [     L3_SLOTS-1:0]                settle_l3_wmask   [L3_HALVES];
+  kc_lpm_l3_row_t                                        settle_l3_wdata   [L3_HALVES];
+  logic                                                  settle_vrf_issue;
+  logic                                                  settle_vrf_write;
+  logic               [        VRF_W-1:0]                settle_vrf_row;
+  logic               [ VRF_FAMILIES-1:0]                settle_vrf_wmask;
+  kc_lpm_vrf_row_t                                       settle_vrf_wdata;
+
+  // plan
+  kc_upd_lpm_plan_e                                      plan_kind_q;
+  logic                                                  plan_fail;
+  kc_rcode_e                                             plan_code;
+  logic                                                  plan_log_busy;
+  logic                                                  plan_l1_we;
+  logic               [     L1_IDX_W-1:0]                plan_l1_idx;
+  kc_lpm_l1_entry_t                                      plan_l1_entry;
+  logic                                                  plan_l2_we;
+  logic               [L2_BANK_IDX_W-1:0]                plan_l2_bank;
+  logic               [     L2_ROW_W-1:0]                plan_l2_row;
+  kc_lpm_l2_row_t                                        plan_l2_data;
+  logic                                                  plan_l2_take;
+  logic                                                  plan_l2_release;
+  logic               [     L2_ROW_W-1:0]                plan_l2_old_row;
+  logic               [    L3_HALVES-1:0]                plan_l3_we;
+  logic               [     L3_ROW_W-1:0]                plan_l3_row;
+  logic               [     L3_SLOTS-1:0]                plan_l3_mask;
+  kc_lpm_l3_row_t                                        plan_l3_data      [L3_HALVES];
+  logic                                                  plan_l3_take;
+  logic                                                  plan_l3_release;
+  logic               [     L3_BKT_W-1:0]                plan_l3_bkt;
+  logic                                                  plan_vrf_we;
+  kc_lpm_vrf_row_t                                       plan_vrf_data;
+  logic               [ VRF_FAMILIES-1:0]                plan_vrf_mask;
+  logic                                                  apply_start;
+
+  assign parity  = ctrl_all_parity;
+  assign cmd_key = {cmd_q.vrf, cmd_q.addr};
+  assign version = l1_open_version(entry_q, parity);
+
+  // command decode
+  always_comb begin
+    cmd_d = '0;
+    cmd_d.insert = (ctrl_all_hdr.opcode == OP_LPM_INSERT);
+    cmd_d.ipv6 = ctrl_all_hdr.flags[FLAG_LPM_IPV6];
+    cmd_d.len = ctrl_all_hdr.arg[22:16];
+    cmd_d.key_len = VrfKeyLen + LPM_KEY_LEN_W'(ctrl_all_hdr.arg[22:16]);
+    cmd_d.vrf = ctrl_all_beats[0][VRF_W-1:0];
+    cmd_d.nexthop = ctrl_all_hdr.arg[NEXTHOP_W-1:0];
+    cmd_d.addr    = cmd_d.ipv6 ? ctrl_all_beats[1] :
+        {ctrl_all_beats[1][L3_PART_W-1:0], {(LPM_ADDR_W - L3_PART_W) {1'b0}}};
+    cmd_d.addr = cmd_d.addr & addr_mask(cmd_d.len);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q          <= '0;
+      op_route_q     <= 1'b0;
+      op_split_q     <= 1'b0;
+      split_target_q <= L3_SPLIT_RESET;
+      split_range_q  <= 1'b0;
+    end else if ((state_q == LPM_IDLE) && ctrl_lpm_start) begin
+      cmd_q <= cmd_d;
+      op_route_q     <= ((ctrl_all_hdr.opcode == OP_LPM_INSERT) ||
+          (ctrl_all_hdr.opcode == OP_LPM_DELETE)) && (ctrl_all_beats[0][63:VRF_W] == '0);
+      op_split_q <= (ctrl_all_hdr.opcode == OP_SET_SPLIT);
+      split_target_q <= L3_ROW_W'(ctrl_all_hdr.arg[L3_ROW_W-1:0]);
+      split_range_q <= (ctrl_all_hdr.arg[L3_ROW_W-1:0] <= L3_ROW_W'(L3_ROWS));
+    end
+  end
+
+  assign len_ok = cmd_q.len <= (cmd_q.ipv6 ? LPM_LEN_W'(LPM_V6_LEN_MAX) : LPM_LEN_W'(LPM_V4_LEN_MAX));
+
+  // sequence
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      LPM_IDLE: if (ctrl_lpm_start) state_d = LPM_DECODE;
+      LPM_DECODE: begin
+        if (op_split_q && split_range_q) state_d = LPM_SPLIT_WAIT;
+        else if (!op_route_q || !len_ok || op_split_q) state_d = LPM_DONE;
+        else if (cmd_q.len == '0) state_d = LPM_VRF_READ;
+        else state_d = LPM_L1_SEARCH;
+      end
+      LPM_SPLIT_WAIT: if (alloc_ready) state_d = LPM_DONE;
+      LPM_VRF_READ: if (ports_idle) state_d = LPM_VRF_PLAN;
+      LPM_VRF_PLAN: state_d = plan_fail ? LPM_DONE : LPM_APPLY;
+      LPM_L1_SEARCH: begin
+        if (search_valid) begin
+          if (search_found) state_d = LPM_L2_READ;
+          else if (cmd_q.insert) state_d = LPM_ALLOC_WAIT;
+          else state_d = LPM_DONE;
+        end
+      end
+      LPM_L2_READ: if (ports_idle) state_d = LPM_PIVOT_SEARCH;
+      LPM_PIVOT_SEARCH: if (pivot_valid) state_d = LPM_PIVOT_PICK;
+      LPM_PIVOT_PICK: begin
+        if (pivots.err) state_d = LPM_DONE;
+        else if (pivots.hit && pivots.pivot.bkt_valid) state_d = LPM_L3_READ;
+        else if (cmd_q.insert) state_d = LPM_ALLOC_WAIT;
+        else state_d = LPM_DONE;
+      end
+      LPM_L3_READ: if (ports_idle) state_d = LPM_BUCKET_SEARCH;
+      LPM_BUCKET_SEARCH: if (bucket_valid) state_d = LPM_BUCKET_PICK;
+      LPM_BUCKET_PICK: state_d = LPM_ALLOC_WAIT;
+      LPM_ALLOC_WAIT: if (alloc_ready) state_d = LPM_PLAN;
+      LPM_PLAN: state_d = plan_fail ? LPM_DONE : LPM_APPLY;
+      LPM_APPLY: state_d = LPM_APPLY_WAIT;
+      LPM_APPLY_WAIT: if (ports_idle && !plan_log_busy) state_d = LPM_DONE;
+      LPM_DONE: state_d = LPM_IDLE;
+      default: state_d = LPM_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= LPM_IDLE;
+    end else if (state_d != state_q) begin
+      state_q <= state_d;
+    end
+  end
+
+  // l1 search
+  kc_upd_lpm_search u_search (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .l1_upd_entries       (l1_upd_entries),
+      .lpm_search_start     ((state_q == LPM_DECODE) && (state_d == LPM_L1_SEARCH)),
+      .lpm_search_key       (cmd_key),
+      .lpm_search_key_len   (cmd_q.key_len),
+      .lpm_search_ipv6      (cmd_q.ipv6),
+      .lpm_search_parity    (parity),
+      .search_lpm_valid     (search_valid),
+      .search_lpm_found     (search_found),
+      .search_lpm_idx       (search_idx),
+      .search_lpm_entry     (search_entry),
+      .search_lpm_free_found(search_free_found),
+      .search_lpm_free_idx  (search_free_idx)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_idx_q   <= '0;
+      entry_q       <= '0;
+      l1_free_q     <= 1'b0;
+      l1_free_idx_q <= '0;
+    end else if ((state_q == LPM_L1_SEARCH) && search_valid) begin
+      entry_idx_q   <= search_idx;
+      entry_q       <= search_found ? search_entry : '0;
+      l1_free_q     <= search_free_found;
+      l1_free_idx_q <= search_free_idx;
+    end
+  end
+
+  // rows of the entry version, read together
+  always_comb begin
+    // the default of the version is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    kc_lpm_l1_ver_t search_version;
+    /* verilator lint_on UNUSEDSIGNAL */
+    search_version = l1_open_version(search_entry, parity);
+    for (int b = 0; b < L2_BANKS; b++) begin
+      cmd_l2_issue[b] = (state_q == LPM_L1_SEARCH) && search_valid && search_found &&
+          search_version.row_valid[b];
+      cmd_l2_row[b] = search_version.row[b];
+      if (apply_start && plan_l2_we && (plan_l2_bank == L2_BANK_IDX_W'(b))) begin
+        cmd_l2_issue[b] = 1'b1;
+        cmd_l2_row[b]   = plan_l2_row;
+      end
+    end
+  end
+
+  assign cmd_l2_write = apply_start;
+
+  kc_upd_lpm_walk u_walk (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lpm_walk_cmd         (cmd_q),
+      .lpm_walk_parity      (parity),
+      .lpm_walk_row_valid   (version.row_valid),
+      .lpm_walk_l2_rows     (l2_rdata),
+      .lpm_walk_l2_err      (l2_rerr),
+      .lpm_walk_pivot_start ((state_q == LPM_L2_READ) && ports_idle),
+      .walk_lpm_pivot_valid (pivot_valid),
+      .walk_lpm_pivots      (pivots),
+      .lpm_walk_l3_rows     (l3_rdata),
+      .lpm_walk_l3_err      (l3_rerr_packed),
+      .lpm_walk_half        (half_q),
+      .lpm_walk_bucket_start((state_q == LPM_L3_READ) && ports_idle),
+      .walk_lpm_bucket_valid(bucket_valid),
+      .walk_lpm_bucket      (bucket)
+  );
+
+  // bucket read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_q <= 1'b0;
+    end else if (state_q == LPM_PIVOT_PICK) begin
+      half_q <= pivots.pivot.bkt[0];
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < L3_HALVES; h++) begin
+      cmd_l3_issue[h] = (state_q == LPM_PIVOT_PICK) && (state_d == LPM_L3_READ) &&
+          (cmd_q.ipv6 || (pivots.pivot.bkt[0] == 1'(h)));
+      if (apply_start && plan_l3_we[h]) begin
+        cmd_l3_issue[h] = 1'b1;
+      end
+    end
+    cmd_l3_row = apply_start ? plan_l3_row : pivots.pivot.bkt[L3_BKT_W-1:1];
+  end
+
+  assign cmd_l3_write = apply_start;
+
+  // vrf default read
+  assign cmd_vrf_issue = ((state_q == LPM_DECODE) && (state_d == LPM_VRF_READ)) ||
+      (apply_start && plan_vrf_we);
+  assign cmd_vrf_write = apply_start;
+
+  // free maps
+  for (genvar b = 0; b < L2_BANKS; b++) begin : g_probe
+    assign probe_row[b] = version.row[b];
+  end
+
+  assign split_we = (state_q == LPM_SPLIT_WAIT) && alloc_ready && alloc_split_ok;
+
+  kc_upd_lpm_alloc u_alloc (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lpm_alloc_ipv6           (cmd_q.ipv6),
+      .lpm_alloc_l2_take        (apply_start && plan_l2_take),
+      .lpm_alloc_l2_take_bank   (plan_l2_bank),
+      .lpm_alloc_l2_take_row    (plan_l2_row),
+      .lpm_alloc_l2_release     (apply_start && plan_l2_release),
+      .lpm_alloc_l2_release_bank(plan_l2_bank),
+      .lpm_alloc_l2_release_row (plan_l2_old_row),
+      .lpm_alloc_l2_probe_row   (probe_row),
+      .lpm_alloc_l3_take        (apply_start && plan_l3_take),
+      .lpm_alloc_l3_take_bkt    (plan_l3_bkt),
+      .lpm_alloc_l3_take_ipv6   (cmd_q.ipv6),
+      .lpm_alloc_l3_release     (apply_start && plan_l3_release),
+      .lpm_alloc_l3_release_bkt (plan_l3_bkt),
+      .lpm_alloc_l3_release_ipv6(cmd_q.ipv6),
+      .ctrl_all_txn_settle      (ctrl_all_txn_settle),
+      .ctrl_all_txn_abort       (ctrl_all_txn_abort),
+      .lpm_alloc_split_we       (split_we),
+      .lpm_alloc_split_target   (split_target_q),
+      .alloc_lpm_ready          (alloc_ready),
+      .alloc_lpm_l2_free        (alloc_l2_free),
+      .alloc_lpm_l2_row         (alloc_l2_row),
+      .alloc_lpm_l2_count       (alloc_l2_count),
+      .alloc_lpm_l2_private     (alloc_l2_private),
+      .alloc_lpm_l3_free        (alloc_l3_free),
+      .alloc_lpm_l3_bkt         (alloc_l3_bkt),
+      .alloc_lpm_split_ok       (alloc_split_ok),
+      .alloc_lpm_split          (split)
+  );
+
+  assign upd_all_lpm_split = split;
+
+  // kind of change, fixed once the reads are done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_kind_q <= PLAN_NONE;
+    end else if (state_q == LPM_DECODE) begin
+      plan_kind_q <= PLAN_NONE;
+    end else if ((state_q == LPM_L1_SEARCH) && search_valid && !search_found) begin
+      plan_kind_q <= PLAN_TOP;
+    end else if (state_q == LPM_PIVOT_PICK) begin
+      plan_kind_q <= !pivots.hit ? PLAN_ROOT : (pivots.pivot.bkt_valid ? PLAN_SLOT : PLAN_BUCKET);
+    end
+  end
+
+  assign apply_start = (state_q == LPM_APPLY);
+
+  kc_upd_lpm_plan u_plan (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lpm_plan_state       (state_q),
+      .lpm_plan_kind        (plan_kind_q),
+      .lpm_plan_cmd         (cmd_q),
+      .lpm_plan_parity      (parity),
+      .ctrl_all_log_space   (ctrl_all_log_space),
+      .lpm_plan_entry       (entry_q),
+      .lpm_plan_entry_idx   (entry_idx_q),
+      .lpm_plan_l1_free     (l1_free_q),
+      .lpm_plan_l1_free_idx (l1_free_idx_q),
+      .walk_plan_pivots     (pivots),
+      .walk_plan_bucket     (bucket),
+      .port_plan_l2_rdata   (l2_rdata),
+      .port_plan_l3_rdata   (l3_rdata),
+      .port_plan_vrf_rdata  (vrf_rdata),
+      .port_plan_vrf_rerr   (vrf_rerr),
+      .alloc_plan_l2_free   (alloc_l2_free),
+      .alloc_plan_l2_row    (alloc_l2_row),
+      .alloc_plan_l2_count  (alloc_l2_count),
+      .alloc_plan_l2_private(alloc_l2_private),
+      .alloc_plan_l3_free   (alloc_l3_free),
+      .alloc_plan_l3_bkt    (alloc_l3_bkt),
+      .plan_lpm_code        (plan_code),
+      .plan_lpm_fail        (plan_fail),
+      .plan_lpm_log_busy    (plan_log_busy),
+      .plan_ctrl_log_valid  (lpm_ctrl_log_valid),
+      .plan_ctrl_log_row    (lpm_ctrl_log_row),
+      .plan_all_l1_we       (plan_l1_we),
+      .plan_all_l1_idx      (plan_l1_idx),
+      .plan_all_l1_entry    (plan_l1_entry),
+      .plan_all_l2_we       (plan_l2_we),
+      .plan_all_l2_bank     (plan_l2_bank),
+      .plan_all_l2_row      (plan_l2_row),
+      .plan_all_l2_data     (plan_l2_data),
+      .plan_all_l2_take     (plan_l2_take),
+      .plan_all_l2_release  (plan_l2_release),
+      .plan_all_l2_old_row  (plan_l2_old_row),
+      .plan_all_l3_we       (plan_l3_we),
+      .plan_all_l3_row      (plan_l3_row),
+      .plan_all_l3_mask     (plan_l3_mask),
+      .plan_all_l3_data     (plan_l3_data),
+      .plan_all_l3_take     (plan_l3_take),
+      .plan_all_l3_release  (plan_l3_release),
+      .plan_all_l3_bkt      (plan_l3_bkt),
+      .plan_all_vrf_we      (plan_vrf_we),
+      .plan_all_vrf_data    (plan_vrf_data),
+      .plan_all_vrf_mask    (plan_vrf_mask)
+  );
+
+  // l1 write
+  assign upd_l1_we = apply_start && plan_l1_we;
+  assign upd_l1_idx = plan_l1_idx;
+  assign upd_l1_entry = plan_l1_entry;
+
+  // result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_q   <= RC_OK;
+      change_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        LPM_DECODE: begin
+          code_q   <= (!op_route_q && !op_split_q) || (op_split_q && !split_range_q) ?
+              RC_BAD_COMMAND : (!len_ok && op_route_q ? RC_UNSUPPORTED_MASK : RC_OK);
+          change_q <= 1'b0;
+        end
+        LPM_SPLIT_WAIT: begin
+          if (alloc_ready) begin
+            code_q <= alloc_split_ok ? RC_OK : RC_TABLE_FULL;
+          end
+        end
+        LPM_L1_SEARCH: begin
+          if (search_valid && !search_found && !cmd_q.insert) begin
+            code_q <= RC_NOT_FOUND;
+          end
+        end
+        LPM_PIVOT_PICK: begin
+          if (pivots.err) begin
+            code_q <= RC_UNCORRECTABLE;
+          end else if (!cmd_q.insert && !(pivots.hit && pivots.pivot.bkt_valid)) begin
+            code_q <= RC_NOT_FOUND;
+          end
+        end
+        LPM_PLAN, LPM_VRF_PLAN: begin
+          code_q   <= plan_code;
+          change_q <= !plan_fail;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign lpm_ctrl_done = (state_q == LPM_DONE);
+  assign lpm_ctrl_code = code_q;
+  assign lpm_ctrl_change = change_q;
+
+  // maintenance ports
+  assign ports_idle = (&l2_idle) && (&l3_idle) && vrf_idle;
+
+  for (genvar b = 0; b < L2_BANKS; b++) begin : g_l2_port
+    kc_upd_lpm_port #(
+        .SLOT_W(L2_PIVOT_W),
+        .SLOTS (L2_PIVOTS),
+        .ROWS  (L2_ROWS)
+    ) u_port (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .lpm_port_issue     (cmd_l2_issue[b]),
+        .lpm_port_write     (cmd_l2_write),
+        .lpm_port_row       (cmd_l2_row[b]),
+        .lpm_port_wmask     ('1),
+        .lpm_port_wdata     (plan_l2_data),
+        .port_lpm_idle      (l2_idle[b]),
+        .port_lpm_done      (l2_done[b]),
+        .port_lpm_rdata     (l2_rdata[b]),
+        .port_lpm_rerr      (l2_rerr[b]),
+        .upd_tmem_mnt_req   (upd_tmem_l2_mnt_req[b]),
+        .upd_tmem_mnt_write (upd_tmem_l2_mnt_write[b]),
+        .upd_tmem_mnt_row   (upd_tmem_l2_mnt_row[b]),
+        .upd_tmem_mnt_wmask (upd_tmem_l2_mnt_wmask[b]),
+        .upd_tmem_mnt_wdata (upd_tmem_l2_mnt_wdata[b]),
+        .tmem_upd_mnt_gnt   (tmem_upd_l2_mnt_gnt[b]),
+        .tmem_upd_mnt_rvalid(tmem_upd_l2_mnt_rvalid[b]),
+        .tmem_upd_mnt_rdata (tmem_upd_l2_mnt_rdata[b]),
+        .tmem_upd_mnt_rerr  (tmem_upd_l2_mnt_rerr[b]),
+        .tmem_upd_mnt_wdone (tmem_upd_l2_mnt_wdone[b])
+    );
+  end
+
+  for (genvar h = 0; h < L3_HALVES; h++) begin : g_l3_port
+    logic                          issue;
+    logic                          write;
+    logic           [L3_ROW_W-1:0] row;
+    logic           [L3_SLOTS-1:0] wmask;
+    kc_lpm_l3_row_t                wdata;
+
+    // settle lanes run only while no command does
+    assign issue = cmd_l3_issue[h] || settle_l3_issue[h];
+    assign write = settle_l3_issue[h] ? settle_l3_write[h] : cmd_l3_write;
+    assign row   = settle_l3_issue[h] ? settle_l3_row[h] : cmd_l3_row;
+    assign wmask = settle_l3_issue[h] ? settle_l3_wmask[h] : plan_l3_mask;
+    assign wdata = settle_l3_issue[h] ? settle_l3_wdata[h] : plan_l3_data[h];
+
+    kc_upd_lpm_port #(
+        .SLOT_W(L3_SLOT_W),
+        .SLOTS (L3_SLOTS),
+        .ROWS  (L3_ROWS)
+    ) u_port (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .lpm_port_issue     (issue),
+        .lpm_port_write     (write),
+        .lpm_port_row       (row),
+        .lpm_port_wmask     (wmask),
+        .lpm_port_wdata     (wdata),
+        .port_lpm_idle      (l3_idle[h]),
+        .port_lpm_done      (l3_done[h]),
+        .port_lpm_rdata     (l3_rdata[h]),
+        .port_lpm_rerr      (l3_rerr[h]),
+        .upd_tmem_mnt_req   (upd_tmem_l3_mnt_req[h]),
+        .upd_tmem_mnt_write (upd_tmem_l3_mnt_write[h]),
+        .upd_tmem_mnt_row   (upd_tmem_l3_mnt_row[h]),
+        .upd_tmem_mnt_wmask (upd_tmem_l3_mnt_wmask[h]),
+        .upd_tmem_mnt_wdata (upd_tmem_l3_mnt_wdata[h]),
+        .tmem_upd_mnt_gnt   (tmem_upd_l3_mnt_gnt[h]),
+        .tmem_upd_mnt_rvalid(tmem_upd_l3_mnt_rvalid[h]),
+        .tmem_upd_mnt_rdata (tmem_upd_l3_mnt_rdata[h]),
+        .tmem_upd_mnt_rerr  (tmem_upd_l3_mnt_rerr[h]),
+        .tmem_upd_mnt_wdone (tmem_upd_l3_mnt_wdone[h])
+    );
+
+    assign l3_rerr_packed[h] = l3_rerr[h];
+  end
+
+  kc_upd_lpm_port #(
+      .SLOT_W(VRF_DEF_W),
+      .SLOTS (VRF_FAMILIES),
+      .ROWS  (VRF_N)
+  ) u_vrf_port (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lpm_port_issue     (cmd_vrf_issue || settle_vrf_issue),
+      .lpm_port_write     (settle_vrf_issue ? settle_vrf_write : cmd_vrf_write),
+      .lpm_port_row       (settle_vrf_issue ? settle_vrf_row : cmd_q.vrf),
+      .lpm_port_wmask     (settle_vrf_issue ? settle_vrf_wmask : plan_vrf_mask),
+      .lpm_port_wdata     (settle_vrf_issue ? settle_vrf_wdata : plan_vrf_data),
+      .port_lpm_idle      (vrf_idle),
+      .port_lpm_done      (vrf_done),
+      .port_lpm_rdata     (vrf_rdata),
+      .port_lpm_rerr      (vrf_rerr),
+      .upd_tmem_mnt_req   (upd_tmem_vrf_mnt_req),
+      .upd_tmem_mnt_write (upd_tmem_vrf_mnt_write),
+      .upd_tmem_mnt_row   (upd_tmem_vrf_mnt_row),
+      .upd_tmem_mnt_wmask (upd_tmem_vrf_mnt_wmask),
+      .upd_tmem_mnt_wdata (upd_tmem_vrf_mnt_wdata),
+      .tmem_upd_mnt_gnt   (tmem_upd_vrf_mnt_gnt),
+      .tmem_upd_mnt_rvalid(tmem_upd_vrf_mnt_rvalid),
+      .tmem_upd_mnt_rdata (tmem_upd_vrf_mnt_rdata),
+      .tmem_upd_mnt_rerr  (tmem_upd_vrf_mnt_rerr),
+      .tmem_upd_mnt_wdone (tmem_upd_vrf_mnt_wdone)
+  );
+
+  // settle and abort of logged rows
+  kc_upd_lpm_settle u_settle (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lpm_settle_enable    (state_q == LPM_IDLE),
+      .ctrl_lpm_settle_valid(ctrl_lpm_settle_valid),
+      .ctrl_all_settle_abort(ctrl_all_settle_abort),
+      .ctrl_all_settle_row  (ctrl_all_settle_row),
+      .lpm_ctrl_settle_ready(lpm_ctrl_settle_ready),
+      .lpm_ctrl_settle_idle (lpm_ctrl_settle_idle),
+      .settle_l3_issue      (settle_l3_issue),
+      .settle_l3_write      (settle_l3_write),
+      .settle_l3_row        (settle_l3_row),
+      .settle_l3_wmask      (settle_l3_wmask),
+      .settle_l3_wdata      (settle_l3_wdata),
+      .l3_settle_done       (l3_done),
+      .l3_settle_rdata      (l3_rdata),
+      .l3_settle_rerr       (l3_rerr),
+      .settle_vrf_issue     (settle_vrf_issue),
+      .settle_vrf_write     (settle_vrf_write),
+      .settle_vrf_row       (settle_vrf_row),
+      .settle_vrf_wmask     (settle_vrf_wmask),
+      .settle_vrf_wdata     (settle_vrf_wdata),
+      .vrf_settle_done      (vrf_done),
+      .vrf_settle_rdata     (vrf_rdata),
+      .vrf_settle_rerr      (vrf_rerr)
+  );
+
+endmodule
