@@ -19,6 +19,12 @@
 #define KC_REG_ERR_INJ_CTRL       0x0040u
 #define KC_REG_ERR_INJ_BITS       0x0044u
 #define KC_REG_WIN_CTRL           0x0050u
+#define KC_REG_AGING_CTRL         0x0058u
+#define KC_REG_AGING_INTERVAL     0x005Cu
+#define KC_REG_AGING_STATUS       0x0060u
+#define KC_REG_HIT_WIN_ADDR       0x0064u
+#define KC_REG_HIT_WIN_DATA       0x0068u
+#define KC_REG_LPM_SPLIT          0x006Cu
 #define KC_REG_WIN_DATA(w)        (0x0080u + 4u * (unsigned)(w))
 #define KC_REG_RANGE_BOUNDS(n)    (0x0100u + 8u * (unsigned)(n))
 #define KC_REG_RANGE_SEL(n)       (0x0104u + 8u * (unsigned)(n))
@@ -109,6 +115,40 @@
 #define KC_ERR_INJ_BIT_B_MASK     0x03FF0000u
 #define KC_EM_SLOT_CODEWORD_BITS  111u
 
+/* AGING_CTRL, AGING_INTERVAL and AGING_STATUS */
+#define KC_AGING_ENABLE_SHIFT     0
+#define KC_AGING_ENABLE_MASK      0x00000001u
+#define KC_AGING_LIMIT_SHIFT      4
+#define KC_AGING_LIMIT_MASK       0x00000030u
+#define KC_AGING_LIMIT_RESET      3u
+#define KC_AGING_INTERVAL_RESET   0x00010000u
+#define KC_AGING_CURSOR_SHIFT     0
+#define KC_AGING_CURSOR_MASK      0x00003FFFu
+#define KC_AGING_PASSES_SHIFT     16
+#define KC_AGING_PASSES_MASK      0xFFFF0000u
+#define KC_AGING_ROW_STEPS        8192u
+#define KC_AGING_STEPS            8256u
+
+/* HIT_WIN_ADDR and HIT_WIN_DATA */
+#define KC_HIT_WIN_ROW_SHIFT      0
+#define KC_HIT_WIN_ROW_MASK       0x000003FFu
+#define KC_HIT_WIN_BANK_SHIFT     10
+#define KC_HIT_WIN_BANK_MASK      0x00001C00u
+#define KC_HIT_WIN_STASH_IDX_MASK 0x0000003Fu
+#define KC_HIT_WIN_STASH_SHIFT    16
+#define KC_HIT_WIN_STASH_MASK     0x00010000u
+#define KC_HIT_WIN_VALID_SHIFT    31
+#define KC_HIT_WIN_VALID_MASK     0x80000000u
+#define KC_HIT_WIN_BITS_MASK      0x00000FFFu
+#define KC_HIT_SLOT_SHIFT(s)      (3u * (unsigned)(s))
+#define KC_HIT_BIT_MASK           0x1u
+#define KC_HIT_AGE_SHIFT          1
+#define KC_HIT_AGE_MASK           0x6u
+
+/* LPM_SPLIT */
+#define KC_LPM_SPLIT_MASK         0x00001FFFu
+#define KC_LPM_SPLIT_RESET        6144u
+
 /* table ids */
 #define KC_TABLE_EM               0u
 
@@ -137,7 +177,9 @@
 #define KC_RANGE_PV_BYTE_MASK     0x0000003Fu
 
 /* profile row bit positions */
-#define KC_PROFILE_BITS           958u
+#define KC_PROFILE_BITS           960u
+#define KC_PROF_EM_FIRST_BIT      959u
+#define KC_PROF_EM_FALLBACK_BIT   958u
 #define KC_PROF_EM_ENABLE_BIT     957u
 #define KC_PROF_EM_WIDE_BIT       956u
 #define KC_PROF_LPM_ENABLE_BIT    955u
@@ -191,6 +233,7 @@
 #define KC_OP_REHASH              0x40u
 #define KC_OP_SET_SPLIT           0x41u
 #define KC_OP_AUDIT               0x42u
+#define KC_OP_AGED                0x50u
 
 /* command flags */
 #define KC_FLAG_EM_WIDE           0x01u
@@ -248,6 +291,12 @@
 #define KC_RCPT_EPOCH_MASK        0x00000000FFFF0000ull
 #define KC_RCPT_INFO_SHIFT        0
 #define KC_RCPT_INFO_MASK         0x000000000000FFFFull
+
+/* AGED receipt: info bits, key beats as in EM_INSERT */
+#define KC_AGED_INFO_WIDE         0x0001u
+#define KC_AGED_INFO_STASH        0x0002u
+#define KC_AGED_NARROW_BEATS      3u
+#define KC_AGED_WIDE_BEATS        4u
 
 /* queues */
 #define KC_CMD_QUEUE_BEATS        64u

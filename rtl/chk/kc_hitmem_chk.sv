@@ -24,6 +24,7 @@ module kc_hitmem_chk
 
     input logic                scan_hitmem_req,
     input logic                scan_hitmem_stash,
+    input logic                scan_hitmem_age,
     input logic [HitAddrW-1:0] scan_hitmem_addr,
     input logic                hitmem_scan_gnt,
     input logic                hitmem_scan_rvalid,
@@ -46,10 +47,31 @@ module kc_hitmem_chk
 
   localparam int HitDepth = EM_BANKS * EM_ROWS;
   localparam int PipeDelay = 2;
+  localparam int AgeW = HitBitsW - 1;
+
+  // reference aging of one slot
+  function automatic logic [HitBitsW-1:0] chk_aged(input logic [HitBitsW-1:0] bits);
+    logic [AgeW-1:0] age;
+    if (bits[0]) begin
+      age = '0;
+    end else begin
+      age = (bits[HitBitsW-1:1] == '1) ? bits[HitBitsW-1:1] : bits[HitBitsW-1:1] + 1'b1;
+    end
+    return {age, 1'b0};
+  endfunction
+
+  function automatic logic [HitRowW-1:0] chk_aged_row(input logic [HitRowW-1:0] row);
+    logic [HitRowW-1:0] aged;
+    for (int s = 0; s < EM_SLOTS; s++) begin
+      aged[s*HitBitsW+:HitBitsW] = chk_aged(row[s*HitBitsW+:HitBitsW]);
+    end
+    return aged;
+  endfunction
 
   // reference model of the bits, updated when a request is taken
   typedef struct packed {
     logic                valid;
+    logic                age;
     logic [HitAddrW-1:0] addr;
     logic [HitRowW-1:0]  data;
     logic [HitRowW-1:0]  known;
@@ -69,6 +91,8 @@ module kc_hitmem_chk
   logic           [ HitRowW-1:0] chk_model_data [   HitDepth];
   logic           [ HitRowW-1:0] chk_model_known[   HitDepth];
   logic           [HitBitsW-1:0] chk_model_stash[    STASH_N];
+  logic                          chk_scan_age;
+  logic           [HitAddrW-1:0] chk_write_addr;
   chk_expect_t                   chk_write_c0;
   chk_expect_t                   chk_write_line [1:PipeDelay];
   chk_expect_t                   chk_scan_c0;
@@ -108,21 +132,40 @@ module kc_hitmem_chk
     end
   end
 
+  // a granted scan of a row with aging writes the aged row back
+  assign chk_scan_age = hitmem_scan_gnt && scan_hitmem_age;
+
   always_comb begin
-    chk_write_c0       = '0;
-    chk_write_c0.valid = chk_op_loc.valid && !chk_op_loc.stash;
-    chk_write_c0.addr  = chk_op_addr;
-    chk_write_c0.data  = (chk_model_data[chk_op_addr] & ~chk_op_mask) | chk_op_bits;
-    chk_write_c0.known = chk_model_known[chk_op_addr] | chk_op_mask;
-    chk_scan_c0        = '0;
-    chk_scan_c0.valid  = hitmem_scan_gnt;
-    chk_scan_c0.addr   = scan_hitmem_addr;
+    chk_scan_c0       = '0;
+    chk_scan_c0.valid = hitmem_scan_gnt;
+    chk_scan_c0.age   = scan_hitmem_age;
+    chk_scan_c0.addr  = scan_hitmem_addr;
     if (scan_hitmem_stash) begin
       chk_scan_c0.data  = HitRowW'(chk_model_stash[scan_hitmem_addr[STASH_IDX_W-1:0]]);
-      chk_scan_c0.known = '1;
+      chk_scan_c0.known = {{(HitRowW - HitBitsW) {1'b0}}, {HitBitsW{1'b1}}};
+      if (scan_hitmem_age) begin
+        chk_scan_c0.data = HitRowW'(chk_aged(chk_model_stash[scan_hitmem_addr[STASH_IDX_W-1:0]]));
+      end
     end else begin
       chk_scan_c0.data  = chk_model_data[scan_hitmem_addr];
       chk_scan_c0.known = chk_model_known[scan_hitmem_addr];
+      if (scan_hitmem_age) begin
+        chk_scan_c0.data = chk_aged_row(chk_model_data[scan_hitmem_addr]);
+      end
+    end
+
+    chk_write_c0 = '0;
+    if (chk_op_loc.valid) begin
+      chk_write_c0.valid = !chk_op_loc.stash;
+      chk_write_c0.addr  = chk_op_addr;
+      chk_write_c0.data  = (chk_model_data[chk_op_addr] & ~chk_op_mask) | chk_op_bits;
+      chk_write_c0.known = chk_model_known[chk_op_addr] | chk_op_mask;
+    end else if (chk_scan_age && !scan_hitmem_stash) begin
+      chk_write_c0.valid = 1'b1;
+      chk_write_c0.age   = 1'b1;
+      chk_write_c0.addr  = scan_hitmem_addr;
+      chk_write_c0.data  = chk_scan_c0.data;
+      chk_write_c0.known = chk_scan_c0.known;
     end
   end
 
@@ -140,12 +183,16 @@ module kc_hitmem_chk
       end else begin
         chk_model_known[chk_op_addr] <= chk_write_c0.known;
       end
+    end else if (chk_scan_age && scan_hitmem_stash) begin
+      chk_model_stash[scan_hitmem_addr[STASH_IDX_W-1:0]] <= chk_scan_c0.data[HitBitsW-1:0];
     end
   end
 
+  assign chk_write_addr = chk_write_c0.addr;
+
   always_ff @(posedge clk) begin
     if (chk_write_c0.valid) begin
-      chk_model_data[chk_op_addr] <= chk_write_c0.data;
+      chk_model_data[chk_write_addr] <= chk_write_c0.data;
     end
   end
 
@@ -219,6 +266,16 @@ module kc_hitmem_chk
   a_scan_order :
   assert property (@(posedge clk) disable iff (!chk_live)
     chk_full |-> hitmem_scan_rvalid == chk_scan_line[PipeDelay].valid);
+
+  a_scan_age_clears_hits :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    chk_full && hitmem_scan_rvalid && chk_scan_line[PipeDelay].age |->
+      (hitmem_scan_rdata & {EM_SLOTS{3'b001}}) == '0);
+
+  a_scan_known :
+  assert property (@(posedge clk) disable iff (!chk_live) scan_hitmem_req |-> !$isunknown(
+      {scan_hitmem_stash, scan_hitmem_age, scan_hitmem_addr}
+  ));
 
   a_scan_data :
   assert property (@(posedge clk) disable iff (!chk_live)

@@ -27,7 +27,13 @@ bind kc_host_regs kc_host_regs_chk u_host_regs_chk (
     .host_wr_err_inj_ctrl (host_wr_err_inj_ctrl),
     .host_irq_status      (host_irq_status),
     .host_irq_mask        (host_irq_mask),
-    .irq                  (irq)
+    .irq                  (irq),
+    .host_scan_enable     (host_scan_enable),
+    .host_scan_limit      (host_scan_limit),
+    .host_scan_peek_valid (host_scan_peek_valid),
+    .host_wr_hit_win_addr (host_wr_hit_win_addr),
+    .scan_host_peek_done  (scan_host_peek_done),
+    .host_hit_win_valid   (host_hit_win_valid)
 );
 
 bind kc_host_cmd kc_host_cmd_chk u_host_cmd_chk (

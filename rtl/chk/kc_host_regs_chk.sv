@@ -32,7 +32,14 @@ module kc_host_regs_chk
     input logic                     host_wr_err_inj_ctrl,
     input logic [              4:0] host_irq_status,
     input logic [              4:0] host_irq_mask,
-    input logic                     irq
+    input logic                     irq,
+
+    input logic       host_scan_enable,
+    input logic [1:0] host_scan_limit,
+    input logic       host_scan_peek_valid,
+    input logic       host_wr_hit_win_addr,
+    input logic       scan_host_peek_done,
+    input logic       host_hit_win_valid
 );
 
   localparam logic [AXIL_ADDR_W-1:0] AddrId = 16'h0000;
@@ -190,6 +197,27 @@ module kc_host_regs_chk
   a_inj_disarm :
   assert property (@(posedge clk) disable iff (!chk_live)
     tmem_host_inj_taken && !host_wr_err_inj_ctrl |=> !host_tmem_err_inj_arm);
+
+  // aging settings and the hit-bit window
+  a_aging_known :
+  assert property (@(posedge clk) disable iff (!chk_live) !$isunknown(
+      {host_scan_enable, host_scan_limit, host_scan_peek_valid}
+  ));
+
+  a_aging_limit :
+  assert property (@(posedge clk) disable iff (!chk_live) host_scan_limit != 2'd0);
+
+  a_peek_from_write :
+  assert property (@(posedge clk) disable iff (!chk_live) host_scan_peek_valid == $past(
+      host_wr_hit_win_addr
+  ));
+
+  a_hit_win_valid_from_done :
+  assert property (@(posedge clk) disable iff (!chk_live) host_hit_win_valid && !$past(
+      host_hit_win_valid
+  ) |-> $past(
+      scan_host_peek_done
+  ));
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!chk_live) irq == $past(

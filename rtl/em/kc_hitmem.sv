@@ -25,6 +25,7 @@ module kc_hitmem
 
     input  logic                scan_hitmem_req,
     input  logic                scan_hitmem_stash,
+    input  logic                scan_hitmem_age,
     input  logic [HitAddrW-1:0] scan_hitmem_addr,
     output logic                hitmem_scan_gnt,
     output logic                hitmem_scan_rvalid,
@@ -35,6 +36,22 @@ module kc_hitmem
   // a hit leaves the slot with its hit bit set and its age at zero
   localparam logic [HitBitsW-1:0] HitBitsSet = 3'b001;
   localparam logic [HitBitsW-1:0] HitBitsClear = 3'b000;
+  localparam int HitFlag = 0;
+  localparam int AgeLsb = 1;
+  localparam int AgeW = HitBitsW - 1;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+
+  // one scan step: a hit clears to age 0, otherwise the age counts up to its maximum
+  function automatic logic [HitBitsW-1:0] hit_aged(input logic [HitBitsW-1:0] bits);
+    logic [AgeW-1:0] age;
+    age = bits[AgeLsb+:AgeW];
+    if (bits[HitFlag]) begin
+      age = '0;
+    end else if (age != AgeMax) begin
+      age = age + 1'b1;
+    end
+    return {age, 1'b0};
+  endfunction
 
   logic                          hit_set_req;
   logic                          hit_clr_req;
@@ -47,8 +64,11 @@ module kc_hitmem
   logic                          hit_stash_op;
   logic                          hit_scan_row;
   logic                          hit_scan_stash;
+  logic                          hit_scan_stash_age;
+  logic           [HitBitsW-1:0] hit_scan_stash_bits;
+  logic           [HitBitsW-1:0] hit_scan_stash_next;
 
-  logic           [HitBitsW-1:0] hit_stash_bits_q   [STASH_N];
+  logic           [HitBitsW-1:0] hit_stash_bits_q    [STASH_N];
 
   logic                          sram_re;
   logic           [HitAddrW-1:0] sram_raddr;
@@ -61,6 +81,8 @@ module kc_hitmem
   logic                          hit_mod_write;
   logic                          hit_mod_set;
   logic                          hit_mod_stash;
+  logic                          hit_mod_scan;
+  logic                          hit_mod_age;
   logic           [HitAddrW-1:0] hit_mod_addr;
   logic           [EM_SLOTS-1:0] hit_mod_mask;
   logic           [HitBitsW-1:0] hit_mod_stash_bits;
@@ -103,6 +125,17 @@ module kc_hitmem
   assign hit_scan_row    = hitmem_scan_gnt && !scan_hitmem_stash;
   assign hit_scan_stash  = hitmem_scan_gnt && scan_hitmem_stash;
 
+  // stash step
+  assign hit_scan_stash_age  = hit_scan_stash && scan_hitmem_age;
+  assign hit_scan_stash_bits = hit_stash_bits_q[scan_hitmem_addr[STASH_IDX_W-1:0]];
+
+  always_comb begin
+    hit_scan_stash_next = hit_scan_stash_bits;
+    if (hit_scan_stash_age) begin
+      hit_scan_stash_next = hit_aged(hit_scan_stash_bits);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hitmem_host_hit_drop <= 1'b0;
@@ -111,7 +144,7 @@ module kc_hitmem
     end
   end
 
-  // stash bits
+  // stash bits, aged in the cycle of the grant because no hit update can meet it there
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < STASH_N; i++) begin
@@ -119,6 +152,8 @@ module kc_hitmem
       end
     end else if (hit_stash_op) begin
       hit_stash_bits_q[hit_op_loc.stash_idx] <= hit_op_set ? HitBitsSet : HitBitsClear;
+    end else if (hit_scan_stash_age) begin
+      hit_stash_bits_q[scan_hitmem_addr[STASH_IDX_W-1:0]] <= hit_scan_stash_next;
     end
   end
 
@@ -143,9 +178,11 @@ module kc_hitmem
     if (!rst_n) begin
       hit_mod_valid <= 1'b0;
       hit_mod_write <= 1'b0;
+      hit_mod_scan  <= 1'b0;
     end else begin
       hit_mod_valid <= hit_row_op || hitmem_scan_gnt;
-      hit_mod_write <= hit_row_op;
+      hit_mod_write <= hit_row_op || (hit_scan_row && scan_hitmem_age);
+      hit_mod_scan  <= hitmem_scan_gnt;
     end
   end
 
@@ -153,9 +190,10 @@ module kc_hitmem
     if (hit_row_op || hitmem_scan_gnt) begin
       hit_mod_set        <= hit_op_set;
       hit_mod_stash      <= hit_scan_stash;
+      hit_mod_age        <= hit_scan_row && scan_hitmem_age;
       hit_mod_addr       <= sram_raddr;
       hit_mod_mask       <= hit_row_op ? hit_op_mask : '0;
-      hit_mod_stash_bits <= hit_stash_bits_q[scan_hitmem_addr[STASH_IDX_W-1:0]];
+      hit_mod_stash_bits <= hit_scan_stash_next;
     end
   end
 
@@ -174,6 +212,8 @@ module kc_hitmem
     for (int s = 0; s < EM_SLOTS; s++) begin
       if (hit_mod_mask[s]) begin
         hit_mod_data[s*HitBitsW+:HitBitsW] = hit_mod_set ? HitBitsSet : HitBitsClear;
+      end else if (hit_mod_age) begin
+        hit_mod_data[s*HitBitsW+:HitBitsW] = hit_aged(hit_mod_base[s*HitBitsW+:HitBitsW]);
       end else begin
         hit_mod_data[s*HitBitsW+:HitBitsW] = hit_mod_base[s*HitBitsW+:HitBitsW];
       end
@@ -186,7 +226,7 @@ module kc_hitmem
       hit_wr_scan  <= 1'b0;
       hit_wr_write <= 1'b0;
     end else begin
-      hit_wr_scan  <= hit_mod_valid && !hit_mod_write;
+      hit_wr_scan  <= hit_mod_valid && hit_mod_scan;
       hit_wr_write <= hit_mod_valid && hit_mod_write;
     end
   end

@@ -51,6 +51,18 @@ module kc_host_regs
 
     input kc_evt_t all_host_evt,
 
+    output logic                              host_scan_enable,
+    output logic [                       1:0] host_scan_limit,
+    output logic [                      31:0] host_scan_interval,
+    output logic                              host_scan_peek_valid,
+    output logic                              host_scan_peek_stash,
+    output logic [EM_BANK_IDX_W+EM_ROW_W-1:0] host_scan_peek_addr,
+    input  logic                              scan_host_peek_done,
+    input  logic [            EM_SLOTS*3-1:0] scan_host_peek_data,
+    input  logic [  EM_BANK_IDX_W+EM_ROW_W:0] scan_host_cursor,
+    input  logic [                      15:0] scan_host_passes,
+    input  logic [              L3_ROW_W-1:0] lpm_host_split,
+
     output logic                              host_keybld_prof_we,
     output logic          [PROFILE_IDX_W-1:0] host_keybld_prof_addr,
     output kc_profile_t                       host_keybld_prof_wdata,
@@ -65,9 +77,13 @@ module kc_host_regs
   localparam int WinOpW = 2;
   localparam int CntN = 22;
   localparam int CntIdxW = $clog2(CntN);
-  localparam int CntHalfW = 32;
-  localparam int CntIncW = 6;
   localparam int IrqN = 5;
+  localparam int HitAddrW = EM_BANK_IDX_W + EM_ROW_W;
+  localparam int HitRowW = EM_SLOTS * 3;
+  localparam int ScanPosW = HitAddrW + 1;
+  localparam int AgingLimitW = 2;
+  localparam logic [AgingLimitW-1:0] AgingLimitReset = 2'd3;
+  localparam logic [31:0] AgingIntervalReset = 32'h0001_0000;
 
   // addresses
   localparam logic [AXIL_ADDR_W-1:0] AddrId = 16'h0000;
@@ -87,6 +103,12 @@ module kc_host_regs
   localparam logic [AXIL_ADDR_W-1:0] AddrErrInjCtrl = 16'h0040;
   localparam logic [AXIL_ADDR_W-1:0] AddrErrInjBits = 16'h0044;
   localparam logic [AXIL_ADDR_W-1:0] AddrWinCtrl = 16'h0050;
+  localparam logic [AXIL_ADDR_W-1:0] AddrAgingCtrl = 16'h0058;
+  localparam logic [AXIL_ADDR_W-1:0] AddrAgingInterval = 16'h005c;
+  localparam logic [AXIL_ADDR_W-1:0] AddrAgingStatus = 16'h0060;
+  localparam logic [AXIL_ADDR_W-1:0] AddrHitWinAddr = 16'h0064;
+  localparam logic [AXIL_ADDR_W-1:0] AddrHitWinData = 16'h0068;
+  localparam logic [AXIL_ADDR_W-1:0] AddrLpmSplit = 16'h006c;
   localparam logic [AXIL_ADDR_W-1:0] AddrWinData = 16'h0080;
   localparam logic [AXIL_ADDR_W-1:0] AddrRange = 16'h0100;
   localparam logic [AXIL_ADDR_W-1:0] AddrCntSnapshot = 16'h0200;
@@ -124,22 +146,12 @@ module kc_host_regs
   localparam int RangeEnable = 31;
   localparam logic [WinOpW-1:0] WinOpProfile = 2'd1;
   localparam logic [WinOpW-1:0] WinOpRange = 2'd2;
+  localparam int AgingEnable = 0;
+  localparam int AgingLimitLsb = 4;
+  localparam int AgingPassesLsb = 16;
+  localparam int HitWinStash = 16;
+  localparam int HitWinValid = 31;
 
-  // counter indices
-  localparam int CntLookups = 0;
-  localparam int CntEmHits = 1;
-  localparam int CntStashHits = 2;
-  localparam int CntLpmHits = 3;
-  localparam int CntAclHits = 4;
-  localparam int CntEccCorrected = 5;
-  localparam int CntEccUncorrectable = 6;
-  localparam int CntCommands = 7;
-  localparam int CntReceipts = 8;
-  localparam int CntCommits = 17;
-  localparam int CntAborts = 18;
-  localparam int CntAged = 19;
-  localparam int CntMntStalls = 20;
-  localparam int CntHitDrops = 21;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -168,7 +180,13 @@ module kc_host_regs
     RegRangeSel,
     RegCntSnapshot,
     RegCntLo,
-    RegCntHi
+    RegCntHi,
+    RegAgingCtrl,
+    RegAgingInterval,
+    RegAgingStatus,
+    RegHitWinAddr,
+    RegHitWinData,
+    RegLpmSplit
   } kc_host_reg_e;
 
   typedef struct packed {
@@ -182,24 +200,30 @@ module kc_host_regs
     sel.id    = RegNone;
     sel.index = '0;
     case (addr)
-      AddrId:           sel.id = RegId;
-      AddrVersion:      sel.id = RegVersion;
-      AddrStatus:       sel.id = RegStatus;
-      AddrEpoch:        sel.id = RegEpoch;
-      AddrIrqStatus:    sel.id = RegIrqStatus;
-      AddrIrqMask:      sel.id = RegIrqMask;
-      AddrEmCount:      sel.id = RegEmCount;
-      AddrRehashStatus: sel.id = RegRehashStatus;
-      AddrSeedA:        sel.id = RegSeedA;
-      AddrSeedB:        sel.id = RegSeedB;
-      AddrCuckooBound:  sel.id = RegCuckooBound;
-      AddrErrLogInfo:   sel.id = RegErrLogInfo;
-      AddrErrLogRow:    sel.id = RegErrLogRow;
-      AddrErrLogClear:  sel.id = RegErrLogClear;
-      AddrErrInjCtrl:   sel.id = RegErrInjCtrl;
-      AddrErrInjBits:   sel.id = RegErrInjBits;
-      AddrWinCtrl:      sel.id = RegWinCtrl;
-      AddrCntSnapshot:  sel.id = RegCntSnapshot;
+      AddrId:            sel.id = RegId;
+      AddrVersion:       sel.id = RegVersion;
+      AddrStatus:        sel.id = RegStatus;
+      AddrEpoch:         sel.id = RegEpoch;
+      AddrIrqStatus:     sel.id = RegIrqStatus;
+      AddrIrqMask:       sel.id = RegIrqMask;
+      AddrEmCount:       sel.id = RegEmCount;
+      AddrRehashStatus:  sel.id = RegRehashStatus;
+      AddrSeedA:         sel.id = RegSeedA;
+      AddrSeedB:         sel.id = RegSeedB;
+      AddrCuckooBound:   sel.id = RegCuckooBound;
+      AddrErrLogInfo:    sel.id = RegErrLogInfo;
+      AddrErrLogRow:     sel.id = RegErrLogRow;
+      AddrErrLogClear:   sel.id = RegErrLogClear;
+      AddrErrInjCtrl:    sel.id = RegErrInjCtrl;
+      AddrErrInjBits:    sel.id = RegErrInjBits;
+      AddrWinCtrl:       sel.id = RegWinCtrl;
+      AddrCntSnapshot:   sel.id = RegCntSnapshot;
+      AddrAgingCtrl:     sel.id = RegAgingCtrl;
+      AddrAgingInterval: sel.id = RegAgingInterval;
+      AddrAgingStatus:   sel.id = RegAgingStatus;
+      AddrHitWinAddr:    sel.id = RegHitWinAddr;
+      AddrHitWinData:    sel.id = RegHitWinData;
+      AddrLpmSplit:      sel.id = RegLpmSplit;
       default: begin
         if (addr[1:0] == 2'b00) begin
           if (addr[AXIL_ADDR_W-1:7] == AddrWinData[AXIL_ADDR_W-1:7]) begin
@@ -253,6 +277,9 @@ module kc_host_regs
   logic                                             host_wr_win_ctrl;
   logic                                             host_wr_win_data;
   logic                                             host_wr_cnt_snapshot;
+  logic                                             host_wr_aging_ctrl;
+  logic                                             host_wr_aging_interval;
+  logic                                             host_wr_hit_win_addr;
 
   // registers
   logic          [       IrqN-1:0]                  host_irq_status;
@@ -269,17 +296,19 @@ module kc_host_regs
   logic          [     WinOpW-1:0]                  host_win_op;
   logic                                             host_range_we;
   logic          [  RangeIdxW-1:0]                  host_range_idx;
-  kc_range_cfg_t                                    host_range_cfg        [RANGE_N];
+  kc_range_cfg_t                                    host_range_cfg         [RANGE_N];
+  logic                                             host_aging_enable;
+  logic          [AgingLimitW-1:0]                  host_aging_limit;
+  logic          [AgingLimitW-1:0]                  host_aging_limit_wdata;
+  logic          [           31:0]                  host_aging_interval;
+  logic                                             host_hit_win_stash;
+  logic          [   HitAddrW-1:0]                  host_hit_win_addr;
+  logic                                             host_hit_win_valid;
+  logic          [    HitRowW-1:0]                  host_hit_win_data;
 
   // counters
-  kc_evt_t                                          host_evt;
-  logic                                             host_cnt_snap;
-  logic          [    CntIncW-1:0]                  host_cnt_inc          [   CntN];
-  logic          [   CntHalfW-1:0]                  host_cnt_lo           [   CntN];
-  logic          [   CntHalfW-1:0]                  host_cnt_hi           [   CntN];
-  logic          [       CntN-1:0]                  host_cnt_carry;
-  logic          [   CntHalfW-1:0]                  host_snap_lo          [   CntN];
-  logic          [   CntHalfW-1:0]                  host_snap_hi          [   CntN];
+  logic          [AXIL_DATA_W-1:0]                  cnt_host_rd_lo;
+  logic          [AXIL_DATA_W-1:0]                  cnt_host_rd_hi;
 
   logic                                             host_unused;
 
@@ -352,6 +381,9 @@ module kc_host_regs
   assign host_wr_win_ctrl = host_wr_fire && host_wr_sel.id == RegWinCtrl;
   assign host_wr_win_data = host_wr_fire && host_wr_sel.id == RegWinData;
   assign host_wr_cnt_snapshot = host_wr_fire && host_wr_sel.id == RegCntSnapshot;
+  assign host_wr_aging_ctrl = host_wr_fire && host_wr_sel.id == RegAgingCtrl;
+  assign host_wr_aging_interval = host_wr_fire && host_wr_sel.id == RegAgingInterval;
+  assign host_wr_hit_win_addr = host_wr_fire && host_wr_sel.id == RegHitWinAddr;
 
   // irq status and mask
   always_comb begin
@@ -427,6 +459,67 @@ module kc_host_regs
   end
 
   assign host_upd_cuckoo_bound = host_cuckoo_bound;
+
+  // aging scan settings, a limit of 0 is stored as 1
+  assign host_aging_limit_wdata = (host_w_data[AgingLimitLsb+:AgingLimitW] == '0) ?
+      AgingLimitW'(1) : host_w_data[AgingLimitLsb+:AgingLimitW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_aging_enable <= 1'b0;
+      host_aging_limit  <= AgingLimitReset;
+    end else if (host_wr_aging_ctrl) begin
+      host_aging_enable <= host_w_data[AgingEnable];
+      host_aging_limit  <= host_aging_limit_wdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_aging_interval <= AgingIntervalReset;
+    end else if (host_wr_aging_interval) begin
+      host_aging_interval <= host_w_data;
+    end
+  end
+
+  assign host_scan_enable   = host_aging_enable;
+  assign host_scan_limit    = host_aging_limit;
+  assign host_scan_interval = host_aging_interval;
+
+  // hit-bit window. The valid bit stays clear until the request has reached the scan, so that the answer to an
+  // older request that was still in flight is not taken for the new one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_hit_win_stash <= 1'b0;
+      host_hit_win_addr  <= '0;
+    end else if (host_wr_hit_win_addr) begin
+      host_hit_win_stash <= host_w_data[HitWinStash];
+      host_hit_win_addr  <= host_w_data[HitAddrW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_hit_win_valid <= 1'b0;
+      host_hit_win_data  <= '0;
+    end else if (host_wr_hit_win_addr || host_scan_peek_valid) begin
+      host_hit_win_valid <= 1'b0;
+    end else if (scan_host_peek_done) begin
+      host_hit_win_valid <= 1'b1;
+      host_hit_win_data  <= scan_host_peek_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_scan_peek_valid <= 1'b0;
+    end else begin
+      host_scan_peek_valid <= host_wr_hit_win_addr;
+    end
+  end
+
+  assign host_scan_peek_stash = host_hit_win_stash;
+  assign host_scan_peek_addr = host_hit_win_addr;
 
   // error log, uncorrectable replaces correctable
   assign host_err_log_open = !host_err_log.valid || host_wr_err_log_clear
@@ -511,82 +604,18 @@ module kc_host_regs
     assign host_keybld_range_cfg[n] = host_range_cfg[n];
   end
 
-  // counter events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_evt <= '0;
-    end else begin
-      host_evt <= all_host_evt;
-    end
-  end
-
-  always_comb begin
-    host_cnt_inc[CntLookups]          = CntIncW'(host_evt.lookup);
-    host_cnt_inc[CntEmHits]           = CntIncW'(host_evt.em_hit);
-    host_cnt_inc[CntStashHits]        = CntIncW'(host_evt.stash_hit);
-    host_cnt_inc[CntLpmHits]          = CntIncW'(host_evt.lpm_hit);
-    host_cnt_inc[CntAclHits]          = CntIncW'(host_evt.acl_hit);
-    host_cnt_inc[CntEccCorrected]     = host_evt.ecc_corrected;
-    host_cnt_inc[CntEccUncorrectable] = host_evt.ecc_uncorrectable;
-    host_cnt_inc[CntCommands]         = CntIncW'(host_evt.command);
-    for (int c = 0; c < RCODE_N; c++) begin
-      host_cnt_inc[CntReceipts+c] = CntIncW'(host_evt.receipt_code[c]);
-    end
-    host_cnt_inc[CntCommits]   = CntIncW'(host_evt.txn_commit);
-    host_cnt_inc[CntAborts]    = CntIncW'(host_evt.txn_abort);
-    host_cnt_inc[CntAged]      = CntIncW'(host_evt.aged);
-    host_cnt_inc[CntMntStalls] = CntIncW'(host_evt.mnt_stall);
-    host_cnt_inc[CntHitDrops]  = CntIncW'(host_evt.hit_drop);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_cnt_snap <= 1'b0;
-    end else begin
-      host_cnt_snap <= host_wr_cnt_snapshot;
-    end
-  end
-
-  // the high half trails the low half by one cycle through the carry flop.
-  // the snapshot takes the high half's next value, which matches the low
-  // half it copies in the same edge.
-  for (genvar k = 0; k < CntN; k++) begin : g_cnt
-    logic [  CntHalfW:0] lo_sum;
-    logic [CntHalfW-1:0] hi_next;
-
-    assign lo_sum  = {1'b0, host_cnt_lo[k]} + (CntHalfW + 1)'(host_cnt_inc[k]);
-    assign hi_next = host_cnt_hi[k] + CntHalfW'(host_cnt_carry[k]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        host_cnt_lo[k]    <= '0;
-        host_cnt_carry[k] <= 1'b0;
-      end else begin
-        host_cnt_carry[k] <= lo_sum[CntHalfW];
-        if (host_cnt_inc[k] != '0) begin
-          host_cnt_lo[k] <= lo_sum[CntHalfW-1:0];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        host_cnt_hi[k] <= '0;
-      end else if (host_cnt_carry[k]) begin
-        host_cnt_hi[k] <= hi_next;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        host_snap_lo[k] <= '0;
-        host_snap_hi[k] <= '0;
-      end else if (host_cnt_snap) begin
-        host_snap_lo[k] <= host_cnt_lo[k];
-        host_snap_hi[k] <= hi_next;
-      end
-    end
-  end
+  // counters
+  kc_host_regs_cnt #(
+      .CNT_N(CntN)
+  ) u_cnt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .all_host_evt     (all_host_evt),
+      .host_cnt_snapshot(host_wr_cnt_snapshot),
+      .host_cnt_rd_idx  (host_rd_sel.index[CntIdxW-1:0]),
+      .cnt_host_rd_lo   (cnt_host_rd_lo),
+      .cnt_host_rd_hi   (cnt_host_rd_hi)
+  );
 
   // read address; during the sweep only the identity and status words pass
   assign host_ar_early = s_axi_araddr == AddrId || s_axi_araddr == AddrVersion
@@ -612,8 +641,8 @@ module kc_host_regs
   always_comb begin
     host_rd_word = '0;
     case (host_rd_sel.id)
-      RegId:          host_rd_word = ID_VALUE;
-      RegVersion:     host_rd_word = VERSION_VALUE;
+      RegId:            host_rd_word = ID_VALUE;
+      RegVersion:       host_rd_word = VERSION_VALUE;
       RegStatus: begin
         host_rd_word[StatusInitDone] = tmem_host_init_done;
         host_rd_word[StatusBusy]     = upd_host_busy;
@@ -622,18 +651,18 @@ module kc_host_regs
         host_rd_word[StatusCmdEmpty] = cmd_host_empty;
         host_rd_word[StatusRcptFull] = rcpt_host_full;
       end
-      RegEpoch:       host_rd_word[EPOCH_W-1:0] = upd_host_epoch;
-      RegIrqStatus:   host_rd_word[IrqN-1:0] = host_irq_status;
-      RegIrqMask:     host_rd_word[IrqN-1:0] = host_irq_mask;
-      RegEmCount:     host_rd_word[15:0] = upd_host_em_count;
+      RegEpoch:         host_rd_word[EPOCH_W-1:0] = upd_host_epoch;
+      RegIrqStatus:     host_rd_word[IrqN-1:0] = host_irq_status;
+      RegIrqMask:       host_rd_word[IrqN-1:0] = host_irq_mask;
+      RegEmCount:       host_rd_word[15:0] = upd_host_em_count;
       RegRehashStatus: begin
         host_rd_word[EM_ROW_W-1:0] = upd_host_rehash_cursor;
         host_rd_word[RehashWay]    = upd_host_rehash_way;
         host_rd_word[RehashPaused] = upd_host_rehash_paused;
       end
-      RegSeedA:       host_rd_word = upd_host_seed_a;
-      RegSeedB:       host_rd_word = upd_host_seed_b;
-      RegCuckooBound: host_rd_word[CuckooW-1:0] = host_cuckoo_bound;
+      RegSeedA:         host_rd_word = upd_host_seed_a;
+      RegSeedB:         host_rd_word = upd_host_seed_b;
+      RegCuckooBound:   host_rd_word[CuckooW-1:0] = host_cuckoo_bound;
       RegErrLogInfo: begin
         host_rd_word[LogValid]       = host_err_log.valid;
         host_rd_word[LogUncorr]      = host_err_log.uncorrectable;
@@ -641,7 +670,7 @@ module kc_host_regs
         host_rd_word[LogBankLsb+:5]  = host_err_log.bank;
         host_rd_word[LogSlotLsb+:4]  = host_err_log.slot;
       end
-      RegErrLogRow:   host_rd_word[12:0] = host_err_log.row;
+      RegErrLogRow:     host_rd_word[12:0] = host_err_log.row;
       RegErrInjCtrl: begin
         host_rd_word[InjArm]         = host_err_inj.arm;
         host_rd_word[InjTableLsb+:4] = host_err_inj.table_id;
@@ -652,7 +681,7 @@ module kc_host_regs
         host_rd_word[InjBitALsb+:10] = host_err_inj.bit_a;
         host_rd_word[InjBitBLsb+:10] = host_err_inj.bit_b;
       end
-      RegWinData:     host_rd_word = host_win_data[host_rd_sel.index];
+      RegWinData:       host_rd_word = host_win_data[host_rd_sel.index];
       RegRangeBounds: begin
         host_rd_word[RangeLowLsb+:RANGE_FIELD_W] =
             host_range_cfg[host_rd_sel.index[RangeIdxW-1:0]].low;
@@ -663,9 +692,27 @@ module kc_host_regs
         host_rd_word[RangeEnable] = host_range_cfg[host_rd_sel.index[RangeIdxW-1:0]].enable;
         host_rd_word[PV_BYTE_IDX_W-1:0] = host_range_cfg[host_rd_sel.index[RangeIdxW-1:0]].pv_byte;
       end
-      RegCntLo:       host_rd_word = host_snap_lo[host_rd_sel.index[CntIdxW-1:0]];
-      RegCntHi:       host_rd_word = host_snap_hi[host_rd_sel.index[CntIdxW-1:0]];
-      default:        host_rd_word = '0;
+      RegAgingCtrl: begin
+        host_rd_word[AgingEnable]                = host_aging_enable;
+        host_rd_word[AgingLimitLsb+:AgingLimitW] = host_aging_limit;
+      end
+      RegAgingInterval: host_rd_word = host_aging_interval;
+      RegAgingStatus: begin
+        host_rd_word[ScanPosW-1:0]       = scan_host_cursor;
+        host_rd_word[AgingPassesLsb+:16] = scan_host_passes;
+      end
+      RegHitWinAddr: begin
+        host_rd_word[HitAddrW-1:0] = host_hit_win_addr;
+        host_rd_word[HitWinStash]  = host_hit_win_stash;
+      end
+      RegHitWinData: begin
+        host_rd_word[HitRowW-1:0] = host_hit_win_data;
+        host_rd_word[HitWinValid] = host_hit_win_valid;
+      end
+      RegLpmSplit:      host_rd_word[L3_ROW_W-1:0] = lpm_host_split;
+      RegCntLo:         host_rd_word = cnt_host_rd_lo;
+      RegCntHi:         host_rd_word = cnt_host_rd_hi;
+      default:          host_rd_word = '0;
     endcase
   end
 
