@@ -1,4 +1,6 @@
 rtl/common/kc_pkg.sv
+rtl/lpm/kc_lpm_pkg.sv
+rtl/acl/kc_acl_pkg.sv
 rtl/common/kc_rst_sync.sv
 rtl/common/kc_sram_sp.sv
 rtl/common/kc_sram_1r1w.sv
@@ -7,6 +9,8 @@ rtl/common/kc_secded_dec.sv
 rtl/common/kc_fifo.sv
 rtl/tmem/kc_tmem_bank.sv
 rtl/tmem/kc_tmem.sv
+rtl/tmem/kc_tmem_lpm.sv
+rtl/tmem/kc_tmem_acl.sv
 rtl/keybld/kc_range_chk.sv
 rtl/keybld/kc_keybld.sv
 rtl/em/kc_em_crc.sv
@@ -14,15 +18,43 @@ rtl/em/kc_em_hash.sv
 rtl/em/kc_em_stash.sv
 rtl/em/kc_em_lkp.sv
 rtl/em/kc_hitmem.sv
+rtl/lpm/kc_lpm_pick.sv
+rtl/lpm/kc_lpm_l1.sv
+rtl/lpm/kc_lpm_lkp.sv
+rtl/acl/kc_acl_crc.sv
+rtl/acl/kc_acl_hash.sv
+rtl/acl/kc_acl_lane.sv
+rtl/acl/kc_acl_merge.sv
+rtl/acl/kc_acl_ovf.sv
+rtl/acl/kc_acl_lkp.sv
 rtl/resolve/kc_resolve.sv
 rtl/upd/kc_upd_em_pkg.sv
+rtl/upd/kc_upd_cmd_pkg.sv
+rtl/upd/kc_upd_lpm_pkg.sv
+rtl/upd/kc_upd_acl_pkg.sv
 rtl/upd/kc_upd_cuckoo.sv
 rtl/upd/kc_upd_em_seq.sv
 rtl/upd/kc_upd_em_plan.sv
 rtl/upd/kc_upd_em_lanes.sv
 rtl/upd/kc_upd_em.sv
 rtl/upd/kc_upd_rehash.sv
+rtl/upd/kc_upd_cmd.sv
+rtl/upd/kc_upd_txn.sv
 rtl/upd/kc_upd_ctrl.sv
+rtl/upd/kc_upd_lpm_port.sv
+rtl/upd/kc_upd_lpm_alloc.sv
+rtl/upd/kc_upd_lpm_search.sv
+rtl/upd/kc_upd_lpm_walk.sv
+rtl/upd/kc_upd_lpm_plan.sv
+rtl/upd/kc_upd_lpm_settle.sv
+rtl/upd/kc_upd_lpm.sv
+rtl/upd/kc_upd_acl_cfg.sv
+rtl/upd/kc_upd_acl_find.sv
+rtl/upd/kc_upd_acl_rows.sv
+rtl/upd/kc_upd_acl_settle.sv
+rtl/upd/kc_upd_acl.sv
+rtl/upd/kc_upd_scan.sv
 rtl/host/kc_host_cmd.sv
+rtl/host/kc_host_regs_cnt.sv
 rtl/host/kc_host_regs.sv
 rtl/top/kc_alpm.sv

@@ -11,9 +11,25 @@ rtl/chk/kc_em_bind.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_em_chk.sv
 rtl/chk/kc_upd_rehash_chk.sv
+rtl/chk/kc_upd_txn_chk.sv
 rtl/chk/kc_upd_bind.sv
+rtl/chk/kc_upd_lpm_chk.sv
+rtl/chk/kc_upd_lpm_alloc_chk.sv
+rtl/chk/kc_upd_lpm_bind.sv
+rtl/chk/kc_upd_acl_chk.sv
+rtl/chk/kc_upd_acl_bind.sv
 rtl/chk/kc_host_regs_chk.sv
 rtl/chk/kc_host_cmd_chk.sv
 rtl/chk/kc_host_bind.sv
+rtl/chk/kc_upd_scan_chk.sv
+rtl/chk/kc_upd_scan_bind.sv
+rtl/chk/kc_lpm_l1_chk.sv
+rtl/chk/kc_lpm_lkp_chk.sv
+rtl/chk/kc_lpm_tmem_chk.sv
+rtl/chk/kc_lpm_bind.sv
+rtl/chk/kc_acl_lkp_chk.sv
+rtl/chk/kc_acl_ovf_chk.sv
+rtl/chk/kc_tmem_acl_chk.sv
+rtl/chk/kc_acl_bind.sv
 rtl/chk/kc_alpm_chk.sv
 rtl/chk/kc_alpm_bind.sv

@@ -6,9 +6,13 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/kc_pkg.sv"
 // the bucket function takes the whole mixed hash and uses its low bits only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kc_pkg.sv" -match "*'mixed'*"
 
-// lpm and acl keys, maintenance raw/fix data and the hit scan port feed units not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*keybld_lpm_key_s4*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*keybld_acl_key_s4*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_upd_em_mnt_rfix*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_upd_em_mnt_rraw*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*hitmem_scan_*"
+// maintenance raw and fix data, the winning l1 index and the acl lookup fix flags have no user yet (audit, hit
+// bits); the acl wrapper counts the fix flags itself
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_upd_*_mnt_rfix*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_upd_*_mnt_rraw*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*l1_lpm_idx_s9*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_acl_lkp_fix_s9*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*scan_ctrl_aged_*"
+
+// the encoder and decoder each keep their own copy of the position map, and a 16-slot bank instantiates both
+lint_off -rule VARHIDDEN -file "*rtl/common/kc_secded_enc.sv" -match "*data_position*"

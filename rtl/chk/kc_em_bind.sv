@@ -42,6 +42,7 @@ bind kc_hitmem kc_hitmem_chk u_hitmem_chk (
     .hitmem_host_hit_drop(hitmem_host_hit_drop),
     .scan_hitmem_req     (scan_hitmem_req),
     .scan_hitmem_stash   (scan_hitmem_stash),
+    .scan_hitmem_age     (scan_hitmem_age),
     .scan_hitmem_addr    (scan_hitmem_addr),
     .hitmem_scan_gnt     (hitmem_scan_gnt),
     .hitmem_scan_rvalid  (hitmem_scan_rvalid),

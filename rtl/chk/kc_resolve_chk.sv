@@ -61,8 +61,8 @@ module kc_resolve_chk
   logic                      chk_full;
   logic                      chk_live;
 
-  chk_lkp_t                  chk_lkp_line   [1:InDelay];
-  chk_em_t                   chk_em_line    [1:EmDelay];
+  chk_lkp_t                  chk_lkp_line   [   1:InDelay];
+  chk_em_t                   chk_em_line    [   1:EmDelay];
   chk_table_t                chk_table_line [1:TableDelay];
   chk_lkp_t                  chk_lkp;
   chk_em_t                   chk_em;
@@ -171,7 +171,14 @@ module kc_resolve_chk
 
   a_known :
   assert property (@(posedge clk) disable iff (!chk_live) !$isunknown(
-      {res_valid, res_host_lookup, res_host_em_hit, res_host_stash_hit, res_host_lpm_hit, res_host_acl_hit}
+      {
+        res_valid,
+        res_host_lookup,
+        res_host_em_hit,
+        res_host_stash_hit,
+        res_host_lpm_hit,
+        res_host_acl_hit
+      }
   ));
 
   a_record_known :

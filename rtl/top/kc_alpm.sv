@@ -115,6 +115,27 @@ module kc_alpm
   logic hitmem_scan_rvalid;
   logic [EM_SLOTS*3-1:0] hitmem_scan_rdata;
 
+  // aging scan
+  logic scan_hitmem_req;
+  logic scan_hitmem_stash;
+  logic scan_hitmem_age;
+  logic [EM_BANK_IDX_W+EM_ROW_W-1:0] scan_hitmem_addr;
+  logic ctrl_scan_idle;
+  logic scan_ctrl_aged_valid;
+  kc_em_hit_loc_t scan_ctrl_aged_loc;
+  logic ctrl_scan_aged_ready;
+  logic host_scan_enable;
+  logic [1:0] host_scan_limit;
+  logic [31:0] host_scan_interval;
+  logic host_scan_peek_valid;
+  logic host_scan_peek_stash;
+  logic [EM_BANK_IDX_W+EM_ROW_W-1:0] host_scan_peek_addr;
+  logic scan_host_peek_done;
+  logic [EM_SLOTS*3-1:0] scan_host_peek_data;
+  logic [EM_BANK_IDX_W+EM_ROW_W:0] scan_host_cursor;
+  logic [15:0] scan_host_passes;
+  logic [L3_ROW_W-1:0] lpm_host_split;
+
   // update engine
   logic cmd_upd_valid;
   logic cmd_upd_ready;
@@ -166,6 +187,140 @@ module kc_alpm
   logic res_host_stash_hit;
   logic res_host_lpm_hit;
   logic res_host_acl_hit;
+
+  // alpm and acl update engines
+  logic ctrl_lpm_start;
+  kc_cmd_hdr_t ctrl_all_hdr;
+  logic [kc_upd_cmd_pkg::CMD_BEATS_MAX-1:0][AXIS_DATA_W-1:0] ctrl_all_beats;
+  logic ctrl_all_parity;
+  logic [kc_upd_cmd_pkg::LOG_SPACE_W-1:0] ctrl_all_log_space;
+  logic lpm_ctrl_done;
+  kc_rcode_e lpm_ctrl_code;
+  logic lpm_ctrl_change;
+  logic lpm_ctrl_log_valid;
+  kc_txn_row_t lpm_ctrl_log_row;
+  logic ctrl_lpm_settle_valid;
+  logic ctrl_all_settle_abort;
+  kc_txn_row_t ctrl_all_settle_row;
+  logic lpm_ctrl_settle_ready;
+  logic lpm_ctrl_settle_idle;
+  logic ctrl_acl_start;
+  logic acl_ctrl_done;
+  kc_rcode_e acl_ctrl_code;
+  logic acl_ctrl_change;
+  logic acl_ctrl_log_valid;
+  kc_txn_row_t acl_ctrl_log_row;
+  logic ctrl_acl_settle_valid;
+  logic acl_ctrl_settle_ready;
+  logic acl_ctrl_settle_idle;
+  logic audit_acl_count_valid;
+  logic [kc_upd_acl_pkg::ACL_COUNT_W-1:0] audit_acl_count[ACL_BANKS];
+
+  // alpm and acl lookups
+  logic [L1_IDX_W-1:0] l1_lpm_idx_s9;
+  logic [L2_PIVOTS-1:0] tmem_upd_l2_mnt_rfix[L2_BANKS];
+  logic [L2_PIVOTS-1:0][kc_lpm_pkg::L2_PIVOT_CW_W-1:0] tmem_upd_l2_mnt_rraw[L2_BANKS];
+  logic [L3_SLOTS-1:0] tmem_upd_l3_mnt_rfix[L3_HALVES];
+  logic [L3_SLOTS-1:0][kc_lpm_pkg::L3_SLOT_CW_W-1:0] tmem_upd_l3_mnt_rraw[L3_HALVES];
+  logic [VRF_FAMILIES-1:0] tmem_upd_vrf_mnt_rfix;
+  logic [VRF_FAMILIES-1:0][kc_lpm_pkg::VRF_DEF_CW_W-1:0] tmem_upd_vrf_mnt_rraw;
+  logic [ACL_SLOTS-1:0] tmem_acl_lkp_fix_s9[ACL_BANKS];
+  logic [ACL_SLOTS-1:0] tmem_upd_acl_mnt_rfix[ACL_BANKS];
+  kc_acl_pkg::kc_acl_row_cw_t tmem_upd_acl_mnt_rraw[ACL_BANKS];
+  logic lpm_l1_lkp_valid_s5;
+  logic lpm_l1_lkp_parity_s5;
+  logic lpm_l1_lkp_ipv6_s5;
+  kc_lpm_full_key_t lpm_l1_lkp_key_s5;
+  logic l1_lpm_hit_s9;
+  logic [LPM_KEY_LEN_W-1:0] l1_lpm_len_s9;
+  kc_lpm_l1_ver_t l1_lpm_ver_s9;
+  logic lpm_tmem_l2_lkp_valid[L2_BANKS];
+  logic [L2_ROW_W-1:0] lpm_tmem_l2_lkp_row[L2_BANKS];
+  kc_lpm_l2_row_t tmem_lpm_l2_lkp_row_s12[L2_BANKS];
+  logic [L2_PIVOTS-1:0] tmem_lpm_l2_lkp_err_s12[L2_BANKS];
+  logic lpm_tmem_l3_lkp_valid[L3_HALVES];
+  logic [L3_ROW_W-1:0] lpm_tmem_l3_lkp_row[L3_HALVES];
+  kc_lpm_l3_row_t tmem_lpm_l3_lkp_row_s17[L3_HALVES];
+  logic [L3_SLOTS-1:0] tmem_lpm_l3_lkp_err_s17[L3_HALVES];
+  logic lpm_tmem_vrf_lkp_valid;
+  logic [VRF_W-1:0] lpm_tmem_vrf_lkp_row;
+  kc_lpm_vrf_row_t tmem_lpm_vrf_lkp_row_s17;
+  logic [VRF_FAMILIES-1:0] tmem_lpm_vrf_lkp_err_s17;
+  logic upd_l1_we;
+  logic [L1_IDX_W-1:0] upd_l1_idx;
+  kc_lpm_l1_entry_t upd_l1_entry;
+  logic ctrl_all_txn_settle;
+  logic ctrl_all_txn_abort;
+  kc_lpm_l1_entry_t l1_upd_entries[L1_N];
+  logic upd_tmem_l2_mnt_req[L2_BANKS];
+  logic upd_tmem_l2_mnt_write[L2_BANKS];
+  logic [L2_ROW_W-1:0] upd_tmem_l2_mnt_row[L2_BANKS];
+  logic [L2_PIVOTS-1:0] upd_tmem_l2_mnt_wmask[L2_BANKS];
+  kc_lpm_l2_row_t upd_tmem_l2_mnt_wdata[L2_BANKS];
+  logic tmem_upd_l2_mnt_gnt[L2_BANKS];
+  logic tmem_upd_l2_mnt_rvalid[L2_BANKS];
+  kc_lpm_l2_row_t tmem_upd_l2_mnt_rdata[L2_BANKS];
+  logic [L2_PIVOTS-1:0] tmem_upd_l2_mnt_rerr[L2_BANKS];
+  logic tmem_upd_l2_mnt_wdone[L2_BANKS];
+  logic upd_tmem_l3_mnt_req[L3_HALVES];
+  logic upd_tmem_l3_mnt_write[L3_HALVES];
+  logic [L3_ROW_W-1:0] upd_tmem_l3_mnt_row[L3_HALVES];
+  logic [L3_SLOTS-1:0] upd_tmem_l3_mnt_wmask[L3_HALVES];
+  kc_lpm_l3_row_t upd_tmem_l3_mnt_wdata[L3_HALVES];
+  logic tmem_upd_l3_mnt_gnt[L3_HALVES];
+  logic tmem_upd_l3_mnt_rvalid[L3_HALVES];
+  kc_lpm_l3_row_t tmem_upd_l3_mnt_rdata[L3_HALVES];
+  logic [L3_SLOTS-1:0] tmem_upd_l3_mnt_rerr[L3_HALVES];
+  logic tmem_upd_l3_mnt_wdone[L3_HALVES];
+  logic upd_tmem_vrf_mnt_req;
+  logic upd_tmem_vrf_mnt_write;
+  logic [VRF_W-1:0] upd_tmem_vrf_mnt_row;
+  logic [VRF_FAMILIES-1:0] upd_tmem_vrf_mnt_wmask;
+  kc_lpm_vrf_row_t upd_tmem_vrf_mnt_wdata;
+  logic tmem_upd_vrf_mnt_gnt;
+  logic tmem_upd_vrf_mnt_rvalid;
+  kc_lpm_vrf_row_t tmem_upd_vrf_mnt_rdata;
+  logic [VRF_FAMILIES-1:0] tmem_upd_vrf_mnt_rerr;
+  logic tmem_upd_vrf_mnt_wdone;
+  logic lpm_tmem_inj_taken;
+  logic [5:0] lpm_tmem_ecc_fix_count;
+  logic [5:0] lpm_tmem_ecc_err_count;
+  logic lpm_tmem_ecc_fix_any;
+  logic lpm_tmem_ecc_err_any;
+  kc_ecc_event_t lpm_tmem_ecc_event;
+  logic lpm_tmem_mnt_stall;
+  kc_acl_group_cfg_t upd_acl_group_cfg[ACL_GROUPS];
+  kc_acl_bank_cfg_t upd_acl_bank_cfg[ACL_BANKS];
+  logic acl_tmem_lkp_valid[ACL_BANKS];
+  logic [ACL_ROW_W-1:0] acl_tmem_lkp_row[ACL_BANKS];
+  kc_acl_row_t tmem_acl_lkp_row_s9[ACL_BANKS];
+  logic [ACL_SLOTS-1:0] tmem_acl_lkp_err_s9[ACL_BANKS];
+  logic acl_ovf_lkp_valid_s5;
+  logic acl_ovf_lkp_wide_s5;
+  logic acl_ovf_lkp_parity_s5;
+  logic [ACL_KEY_WIDE_W-1:0] acl_ovf_lkp_key_s5;
+  kc_acl_res_t ovf_acl_lkp_res_s10;
+  logic upd_ovf_we;
+  logic [ACL_OVF_IDX_W-1:0] upd_ovf_idx;
+  kc_acl_ovf_entry_t upd_ovf_entry;
+  kc_acl_ovf_entry_t ovf_upd_entries[ACL_OVF_N];
+  logic upd_tmem_acl_mnt_req[ACL_BANKS];
+  logic upd_tmem_acl_mnt_write[ACL_BANKS];
+  logic [ACL_ROW_W-1:0] upd_tmem_acl_mnt_row[ACL_BANKS];
+  logic [ACL_SLOTS-1:0] upd_tmem_acl_mnt_wmask[ACL_BANKS];
+  kc_acl_row_t upd_tmem_acl_mnt_wdata[ACL_BANKS];
+  logic tmem_upd_acl_mnt_gnt[ACL_BANKS];
+  logic tmem_upd_acl_mnt_rvalid[ACL_BANKS];
+  kc_acl_row_t tmem_upd_acl_mnt_rdata[ACL_BANKS];
+  logic [ACL_SLOTS-1:0] tmem_upd_acl_mnt_rerr[ACL_BANKS];
+  logic tmem_upd_acl_mnt_wdone[ACL_BANKS];
+  logic acl_tmem_inj_taken;
+  logic [5:0] acl_tmem_ecc_fix_count;
+  logic [5:0] acl_tmem_ecc_err_count;
+  logic acl_tmem_ecc_fix_any;
+  logic acl_tmem_ecc_err_any;
+  kc_ecc_event_t acl_tmem_ecc_event;
+  logic acl_tmem_mnt_stall;
   kc_evt_t all_host_evt;
 
   // reset and lookup admission
@@ -284,20 +439,20 @@ module kc_alpm
       .tmem_host_ecc_corr_any           (tmem_host_ecc_corr_any),
       .tmem_host_ecc_uncorr_any         (tmem_host_ecc_uncorr_any),
       .tmem_host_mnt_stall              (tmem_host_mnt_stall),
-      .lpm_tmem_inj_taken               (1'b0),
-      .lpm_tmem_ecc_fix_count           ('0),
-      .lpm_tmem_ecc_err_count           ('0),
-      .lpm_tmem_ecc_fix_any             (1'b0),
-      .lpm_tmem_ecc_err_any             (1'b0),
-      .lpm_tmem_ecc_event               ('0),
-      .lpm_tmem_mnt_stall               (1'b0),
-      .acl_tmem_inj_taken               (1'b0),
-      .acl_tmem_ecc_fix_count           ('0),
-      .acl_tmem_ecc_err_count           ('0),
-      .acl_tmem_ecc_fix_any             (1'b0),
-      .acl_tmem_ecc_err_any             (1'b0),
-      .acl_tmem_ecc_event               ('0),
-      .acl_tmem_mnt_stall               (1'b0),
+      .lpm_tmem_inj_taken               (lpm_tmem_inj_taken),
+      .lpm_tmem_ecc_fix_count           (lpm_tmem_ecc_fix_count),
+      .lpm_tmem_ecc_err_count           (lpm_tmem_ecc_err_count),
+      .lpm_tmem_ecc_fix_any             (lpm_tmem_ecc_fix_any),
+      .lpm_tmem_ecc_err_any             (lpm_tmem_ecc_err_any),
+      .lpm_tmem_ecc_event               (lpm_tmem_ecc_event),
+      .lpm_tmem_mnt_stall               (lpm_tmem_mnt_stall),
+      .acl_tmem_inj_taken               (acl_tmem_inj_taken),
+      .acl_tmem_ecc_fix_count           (acl_tmem_ecc_fix_count),
+      .acl_tmem_ecc_err_count           (acl_tmem_ecc_err_count),
+      .acl_tmem_ecc_fix_any             (acl_tmem_ecc_fix_any),
+      .acl_tmem_ecc_err_any             (acl_tmem_ecc_err_any),
+      .acl_tmem_ecc_event               (acl_tmem_ecc_event),
+      .acl_tmem_mnt_stall               (acl_tmem_mnt_stall),
       .tmem_all_init_busy               (tmem_all_init_busy),
       .tmem_all_init_row                (tmem_all_init_row),
       .tmem_all_inj_hold                (tmem_all_inj_hold),
@@ -313,17 +468,298 @@ module kc_alpm
       .upd_hitmem_clr_loc  (upd_hitmem_clr_loc),
       .upd_hitmem_clr_wide (upd_hitmem_clr_wide),
       .hitmem_host_hit_drop(hitmem_host_hit_drop),
-      .scan_hitmem_req     (1'b0),
-      .scan_hitmem_stash   (1'b0),
-      .scan_hitmem_addr    ('0),
+      .scan_hitmem_req     (scan_hitmem_req),
+      .scan_hitmem_stash   (scan_hitmem_stash),
+      .scan_hitmem_age     (scan_hitmem_age),
+      .scan_hitmem_addr    (scan_hitmem_addr),
       .hitmem_scan_gnt     (hitmem_scan_gnt),
       .hitmem_scan_rvalid  (hitmem_scan_rvalid),
       .hitmem_scan_rdata   (hitmem_scan_rdata)
   );
 
-  // the lpm and acl engines are not wired yet
-  assign lpm_res_s19 = '0;
-  assign acl_res_s19 = '0;
+  // the audit is not wired yet
+  assign audit_acl_count_valid = 1'b0;
+
+  always_comb begin
+    for (int b = 0; b < ACL_BANKS; b++) begin
+      audit_acl_count[b] = '0;
+    end
+  end
+
+  kc_upd_lpm u_upd_lpm (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ctrl_lpm_start         (ctrl_lpm_start),
+      .ctrl_all_hdr           (ctrl_all_hdr),
+      .ctrl_all_beats         (ctrl_all_beats),
+      .ctrl_all_parity        (ctrl_all_parity),
+      .ctrl_all_log_space     (ctrl_all_log_space),
+      .lpm_ctrl_done          (lpm_ctrl_done),
+      .lpm_ctrl_code          (lpm_ctrl_code),
+      .lpm_ctrl_change        (lpm_ctrl_change),
+      .lpm_ctrl_log_valid     (lpm_ctrl_log_valid),
+      .lpm_ctrl_log_row       (lpm_ctrl_log_row),
+      .ctrl_lpm_settle_valid  (ctrl_lpm_settle_valid),
+      .ctrl_all_settle_abort  (ctrl_all_settle_abort),
+      .ctrl_all_settle_row    (ctrl_all_settle_row),
+      .lpm_ctrl_settle_ready  (lpm_ctrl_settle_ready),
+      .lpm_ctrl_settle_idle   (lpm_ctrl_settle_idle),
+      .ctrl_all_txn_settle    (ctrl_all_txn_settle),
+      .ctrl_all_txn_abort     (ctrl_all_txn_abort),
+      .upd_l1_we              (upd_l1_we),
+      .upd_l1_idx             (upd_l1_idx),
+      .upd_l1_entry           (upd_l1_entry),
+      .l1_upd_entries         (l1_upd_entries),
+      .upd_tmem_l2_mnt_req    (upd_tmem_l2_mnt_req),
+      .upd_tmem_l2_mnt_write  (upd_tmem_l2_mnt_write),
+      .upd_tmem_l2_mnt_row    (upd_tmem_l2_mnt_row),
+      .upd_tmem_l2_mnt_wmask  (upd_tmem_l2_mnt_wmask),
+      .upd_tmem_l2_mnt_wdata  (upd_tmem_l2_mnt_wdata),
+      .tmem_upd_l2_mnt_gnt    (tmem_upd_l2_mnt_gnt),
+      .tmem_upd_l2_mnt_rvalid (tmem_upd_l2_mnt_rvalid),
+      .tmem_upd_l2_mnt_rdata  (tmem_upd_l2_mnt_rdata),
+      .tmem_upd_l2_mnt_rerr   (tmem_upd_l2_mnt_rerr),
+      .tmem_upd_l2_mnt_wdone  (tmem_upd_l2_mnt_wdone),
+      .upd_tmem_l3_mnt_req    (upd_tmem_l3_mnt_req),
+      .upd_tmem_l3_mnt_write  (upd_tmem_l3_mnt_write),
+      .upd_tmem_l3_mnt_row    (upd_tmem_l3_mnt_row),
+      .upd_tmem_l3_mnt_wmask  (upd_tmem_l3_mnt_wmask),
+      .upd_tmem_l3_mnt_wdata  (upd_tmem_l3_mnt_wdata),
+      .tmem_upd_l3_mnt_gnt    (tmem_upd_l3_mnt_gnt),
+      .tmem_upd_l3_mnt_rvalid (tmem_upd_l3_mnt_rvalid),
+      .tmem_upd_l3_mnt_rdata  (tmem_upd_l3_mnt_rdata),
+      .tmem_upd_l3_mnt_rerr   (tmem_upd_l3_mnt_rerr),
+      .tmem_upd_l3_mnt_wdone  (tmem_upd_l3_mnt_wdone),
+      .upd_tmem_vrf_mnt_req   (upd_tmem_vrf_mnt_req),
+      .upd_tmem_vrf_mnt_write (upd_tmem_vrf_mnt_write),
+      .upd_tmem_vrf_mnt_row   (upd_tmem_vrf_mnt_row),
+      .upd_tmem_vrf_mnt_wmask (upd_tmem_vrf_mnt_wmask),
+      .upd_tmem_vrf_mnt_wdata (upd_tmem_vrf_mnt_wdata),
+      .tmem_upd_vrf_mnt_gnt   (tmem_upd_vrf_mnt_gnt),
+      .tmem_upd_vrf_mnt_rvalid(tmem_upd_vrf_mnt_rvalid),
+      .tmem_upd_vrf_mnt_rdata (tmem_upd_vrf_mnt_rdata),
+      .tmem_upd_vrf_mnt_rerr  (tmem_upd_vrf_mnt_rerr),
+      .tmem_upd_vrf_mnt_wdone (tmem_upd_vrf_mnt_wdone),
+      .upd_all_lpm_split      (lpm_host_split)
+  );
+
+  kc_upd_acl u_upd_acl (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ctrl_acl_start         (ctrl_acl_start),
+      .ctrl_all_hdr           (ctrl_all_hdr),
+      .ctrl_all_beats         (ctrl_all_beats),
+      .ctrl_all_parity        (ctrl_all_parity),
+      .ctrl_all_log_space     (ctrl_all_log_space),
+      .acl_ctrl_done          (acl_ctrl_done),
+      .acl_ctrl_code          (acl_ctrl_code),
+      .acl_ctrl_change        (acl_ctrl_change),
+      .acl_ctrl_log_valid     (acl_ctrl_log_valid),
+      .acl_ctrl_log_row       (acl_ctrl_log_row),
+      .ctrl_acl_settle_valid  (ctrl_acl_settle_valid),
+      .ctrl_all_settle_abort  (ctrl_all_settle_abort),
+      .ctrl_all_settle_row    (ctrl_all_settle_row),
+      .acl_ctrl_settle_ready  (acl_ctrl_settle_ready),
+      .acl_ctrl_settle_idle   (acl_ctrl_settle_idle),
+      .upd_acl_group_cfg      (upd_acl_group_cfg),
+      .upd_acl_bank_cfg       (upd_acl_bank_cfg),
+      .upd_tmem_acl_mnt_req   (upd_tmem_acl_mnt_req),
+      .upd_tmem_acl_mnt_write (upd_tmem_acl_mnt_write),
+      .upd_tmem_acl_mnt_row   (upd_tmem_acl_mnt_row),
+      .upd_tmem_acl_mnt_wmask (upd_tmem_acl_mnt_wmask),
+      .upd_tmem_acl_mnt_wdata (upd_tmem_acl_mnt_wdata),
+      .tmem_upd_acl_mnt_gnt   (tmem_upd_acl_mnt_gnt),
+      .tmem_upd_acl_mnt_rvalid(tmem_upd_acl_mnt_rvalid),
+      .tmem_upd_acl_mnt_rdata (tmem_upd_acl_mnt_rdata),
+      .tmem_upd_acl_mnt_rerr  (tmem_upd_acl_mnt_rerr),
+      .tmem_upd_acl_mnt_wdone (tmem_upd_acl_mnt_wdone),
+      .audit_acl_count_valid  (audit_acl_count_valid),
+      .audit_acl_count        (audit_acl_count),
+      .upd_ovf_we             (upd_ovf_we),
+      .upd_ovf_idx            (upd_ovf_idx),
+      .upd_ovf_entry          (upd_ovf_entry),
+      .ovf_upd_entries        (ovf_upd_entries)
+  );
+
+  kc_lpm_lkp u_lpm_lkp (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .keybld_lpm_key_s4       (keybld_lpm_key_s4),
+      .keybld_lpm_meta_s4      (keybld_all_meta_s4),
+      .keybld_lpm_init_s4      (keybld_all_init_s4),
+      .lpm_l1_lkp_valid_s5     (lpm_l1_lkp_valid_s5),
+      .lpm_l1_lkp_parity_s5    (lpm_l1_lkp_parity_s5),
+      .lpm_l1_lkp_ipv6_s5      (lpm_l1_lkp_ipv6_s5),
+      .lpm_l1_lkp_key_s5       (lpm_l1_lkp_key_s5),
+      .l1_lpm_hit_s9           (l1_lpm_hit_s9),
+      .l1_lpm_len_s9           (l1_lpm_len_s9),
+      .l1_lpm_ver_s9           (l1_lpm_ver_s9),
+      .lpm_tmem_l2_lkp_valid   (lpm_tmem_l2_lkp_valid),
+      .lpm_tmem_l2_lkp_row     (lpm_tmem_l2_lkp_row),
+      .tmem_lpm_l2_lkp_row_s12 (tmem_lpm_l2_lkp_row_s12),
+      .tmem_lpm_l2_lkp_err_s12 (tmem_lpm_l2_lkp_err_s12),
+      .lpm_tmem_l3_lkp_valid   (lpm_tmem_l3_lkp_valid),
+      .lpm_tmem_l3_lkp_row     (lpm_tmem_l3_lkp_row),
+      .tmem_lpm_l3_lkp_row_s17 (tmem_lpm_l3_lkp_row_s17),
+      .tmem_lpm_l3_lkp_err_s17 (tmem_lpm_l3_lkp_err_s17),
+      .lpm_tmem_vrf_lkp_valid  (lpm_tmem_vrf_lkp_valid),
+      .lpm_tmem_vrf_lkp_row    (lpm_tmem_vrf_lkp_row),
+      .tmem_lpm_vrf_lkp_row_s17(tmem_lpm_vrf_lkp_row_s17),
+      .tmem_lpm_vrf_lkp_err_s17(tmem_lpm_vrf_lkp_err_s17),
+      .lpm_res_s19             (lpm_res_s19)
+  );
+
+  kc_lpm_l1 u_lpm_l1 (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .upd_l1_we           (upd_l1_we),
+      .upd_l1_idx          (upd_l1_idx),
+      .upd_l1_entry        (upd_l1_entry),
+      .ctrl_all_txn_settle (ctrl_all_txn_settle),
+      .ctrl_all_txn_abort  (ctrl_all_txn_abort),
+      .l1_upd_entries      (l1_upd_entries),
+      .lpm_l1_lkp_valid_s5 (lpm_l1_lkp_valid_s5),
+      .lpm_l1_lkp_parity_s5(lpm_l1_lkp_parity_s5),
+      .lpm_l1_lkp_ipv6_s5  (lpm_l1_lkp_ipv6_s5),
+      .lpm_l1_lkp_key_s5   (lpm_l1_lkp_key_s5),
+      .l1_lpm_hit_s9       (l1_lpm_hit_s9),
+      .l1_lpm_idx_s9       (l1_lpm_idx_s9),
+      .l1_lpm_len_s9       (l1_lpm_len_s9),
+      .l1_lpm_ver_s9       (l1_lpm_ver_s9)
+  );
+
+  kc_tmem_lpm u_tmem_lpm (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .init_busy               (tmem_all_init_busy),
+      .init_row                (tmem_all_init_row),
+      .lpm_tmem_l2_lkp_valid   (lpm_tmem_l2_lkp_valid),
+      .lpm_tmem_l2_lkp_row     (lpm_tmem_l2_lkp_row),
+      .tmem_lpm_l2_lkp_row_s12 (tmem_lpm_l2_lkp_row_s12),
+      .tmem_lpm_l2_lkp_err_s12 (tmem_lpm_l2_lkp_err_s12),
+      .lpm_tmem_l3_lkp_valid   (lpm_tmem_l3_lkp_valid),
+      .lpm_tmem_l3_lkp_row     (lpm_tmem_l3_lkp_row),
+      .tmem_lpm_l3_lkp_row_s17 (tmem_lpm_l3_lkp_row_s17),
+      .tmem_lpm_l3_lkp_err_s17 (tmem_lpm_l3_lkp_err_s17),
+      .lpm_tmem_vrf_lkp_valid  (lpm_tmem_vrf_lkp_valid),
+      .lpm_tmem_vrf_lkp_row    (lpm_tmem_vrf_lkp_row),
+      .tmem_lpm_vrf_lkp_row_s17(tmem_lpm_vrf_lkp_row_s17),
+      .tmem_lpm_vrf_lkp_err_s17(tmem_lpm_vrf_lkp_err_s17),
+      .upd_tmem_l2_mnt_req     (upd_tmem_l2_mnt_req),
+      .upd_tmem_l2_mnt_write   (upd_tmem_l2_mnt_write),
+      .upd_tmem_l2_mnt_row     (upd_tmem_l2_mnt_row),
+      .upd_tmem_l2_mnt_wmask   (upd_tmem_l2_mnt_wmask),
+      .upd_tmem_l2_mnt_wdata   (upd_tmem_l2_mnt_wdata),
+      .tmem_upd_l2_mnt_gnt     (tmem_upd_l2_mnt_gnt),
+      .tmem_upd_l2_mnt_rvalid  (tmem_upd_l2_mnt_rvalid),
+      .tmem_upd_l2_mnt_rdata   (tmem_upd_l2_mnt_rdata),
+      .tmem_upd_l2_mnt_rerr    (tmem_upd_l2_mnt_rerr),
+      .tmem_upd_l2_mnt_rfix    (tmem_upd_l2_mnt_rfix),
+      .tmem_upd_l2_mnt_rraw    (tmem_upd_l2_mnt_rraw),
+      .tmem_upd_l2_mnt_wdone   (tmem_upd_l2_mnt_wdone),
+      .upd_tmem_l3_mnt_req     (upd_tmem_l3_mnt_req),
+      .upd_tmem_l3_mnt_write   (upd_tmem_l3_mnt_write),
+      .upd_tmem_l3_mnt_row     (upd_tmem_l3_mnt_row),
+      .upd_tmem_l3_mnt_wmask   (upd_tmem_l3_mnt_wmask),
+      .upd_tmem_l3_mnt_wdata   (upd_tmem_l3_mnt_wdata),
+      .tmem_upd_l3_mnt_gnt     (tmem_upd_l3_mnt_gnt),
+      .tmem_upd_l3_mnt_rvalid  (tmem_upd_l3_mnt_rvalid),
+      .tmem_upd_l3_mnt_rdata   (tmem_upd_l3_mnt_rdata),
+      .tmem_upd_l3_mnt_rerr    (tmem_upd_l3_mnt_rerr),
+      .tmem_upd_l3_mnt_rfix    (tmem_upd_l3_mnt_rfix),
+      .tmem_upd_l3_mnt_rraw    (tmem_upd_l3_mnt_rraw),
+      .tmem_upd_l3_mnt_wdone   (tmem_upd_l3_mnt_wdone),
+      .upd_tmem_vrf_mnt_req    (upd_tmem_vrf_mnt_req),
+      .upd_tmem_vrf_mnt_write  (upd_tmem_vrf_mnt_write),
+      .upd_tmem_vrf_mnt_row    (upd_tmem_vrf_mnt_row),
+      .upd_tmem_vrf_mnt_wmask  (upd_tmem_vrf_mnt_wmask),
+      .upd_tmem_vrf_mnt_wdata  (upd_tmem_vrf_mnt_wdata),
+      .tmem_upd_vrf_mnt_gnt    (tmem_upd_vrf_mnt_gnt),
+      .tmem_upd_vrf_mnt_rvalid (tmem_upd_vrf_mnt_rvalid),
+      .tmem_upd_vrf_mnt_rdata  (tmem_upd_vrf_mnt_rdata),
+      .tmem_upd_vrf_mnt_rerr   (tmem_upd_vrf_mnt_rerr),
+      .tmem_upd_vrf_mnt_rfix   (tmem_upd_vrf_mnt_rfix),
+      .tmem_upd_vrf_mnt_rraw   (tmem_upd_vrf_mnt_rraw),
+      .tmem_upd_vrf_mnt_wdone  (tmem_upd_vrf_mnt_wdone),
+      .host_tmem_err_inj       (host_tmem_err_inj),
+      .inj_hold                (tmem_all_inj_hold),
+      .inj_taken               (lpm_tmem_inj_taken),
+      .ecc_fix_count           (lpm_tmem_ecc_fix_count),
+      .ecc_err_count           (lpm_tmem_ecc_err_count),
+      .ecc_fix_any             (lpm_tmem_ecc_fix_any),
+      .ecc_err_any             (lpm_tmem_ecc_err_any),
+      .ecc_event               (lpm_tmem_ecc_event),
+      .mnt_stall               (lpm_tmem_mnt_stall)
+  );
+
+  kc_acl_lkp u_acl_lkp (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .keybld_acl_key_s4    (keybld_acl_key_s4),
+      .keybld_acl_meta_s4   (keybld_all_meta_s4),
+      .keybld_acl_init_s4   (keybld_all_init_s4),
+      .upd_acl_group_cfg    (upd_acl_group_cfg),
+      .upd_acl_bank_cfg     (upd_acl_bank_cfg),
+      .acl_tmem_lkp_valid   (acl_tmem_lkp_valid),
+      .acl_tmem_lkp_row     (acl_tmem_lkp_row),
+      .tmem_acl_lkp_row_s9  (tmem_acl_lkp_row_s9),
+      .tmem_acl_lkp_err_s9  (tmem_acl_lkp_err_s9),
+      .acl_ovf_lkp_valid_s5 (acl_ovf_lkp_valid_s5),
+      .acl_ovf_lkp_wide_s5  (acl_ovf_lkp_wide_s5),
+      .acl_ovf_lkp_parity_s5(acl_ovf_lkp_parity_s5),
+      .acl_ovf_lkp_key_s5   (acl_ovf_lkp_key_s5),
+      .ovf_acl_lkp_res_s10  (ovf_acl_lkp_res_s10),
+      .acl_res_s19          (acl_res_s19)
+  );
+
+  kc_acl_ovf u_acl_ovf (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .upd_ovf_we           (upd_ovf_we),
+      .upd_ovf_idx          (upd_ovf_idx),
+      .upd_ovf_entry        (upd_ovf_entry),
+      .ctrl_all_txn_settle  (ctrl_all_txn_settle),
+      .ctrl_all_txn_abort   (ctrl_all_txn_abort),
+      .ovf_upd_entries      (ovf_upd_entries),
+      .acl_ovf_lkp_valid_s5 (acl_ovf_lkp_valid_s5),
+      .acl_ovf_lkp_wide_s5  (acl_ovf_lkp_wide_s5),
+      .acl_ovf_lkp_parity_s5(acl_ovf_lkp_parity_s5),
+      .acl_ovf_lkp_key_s5   (acl_ovf_lkp_key_s5),
+      .ovf_acl_lkp_res_s10  (ovf_acl_lkp_res_s10)
+  );
+
+  kc_tmem_acl u_tmem_acl (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .init_busy              (tmem_all_init_busy),
+      .init_row               (tmem_all_init_row),
+      .acl_tmem_lkp_valid     (acl_tmem_lkp_valid),
+      .acl_tmem_lkp_row       (acl_tmem_lkp_row),
+      .tmem_acl_lkp_row_s9    (tmem_acl_lkp_row_s9),
+      .tmem_acl_lkp_err_s9    (tmem_acl_lkp_err_s9),
+      .tmem_acl_lkp_fix_s9    (tmem_acl_lkp_fix_s9),
+      .upd_tmem_acl_mnt_req   (upd_tmem_acl_mnt_req),
+      .upd_tmem_acl_mnt_write (upd_tmem_acl_mnt_write),
+      .upd_tmem_acl_mnt_row   (upd_tmem_acl_mnt_row),
+      .upd_tmem_acl_mnt_wmask (upd_tmem_acl_mnt_wmask),
+      .upd_tmem_acl_mnt_wdata (upd_tmem_acl_mnt_wdata),
+      .tmem_upd_acl_mnt_gnt   (tmem_upd_acl_mnt_gnt),
+      .tmem_upd_acl_mnt_rvalid(tmem_upd_acl_mnt_rvalid),
+      .tmem_upd_acl_mnt_rdata (tmem_upd_acl_mnt_rdata),
+      .tmem_upd_acl_mnt_rerr  (tmem_upd_acl_mnt_rerr),
+      .tmem_upd_acl_mnt_rfix  (tmem_upd_acl_mnt_rfix),
+      .tmem_upd_acl_mnt_rraw  (tmem_upd_acl_mnt_rraw),
+      .tmem_upd_acl_mnt_wdone (tmem_upd_acl_mnt_wdone),
+      .host_tmem_err_inj      (host_tmem_err_inj),
+      .inj_hold               (tmem_all_inj_hold),
+      .inj_taken              (acl_tmem_inj_taken),
+      .ecc_fix_count          (acl_tmem_ecc_fix_count),
+      .ecc_err_count          (acl_tmem_ecc_err_count),
+      .ecc_fix_any            (acl_tmem_ecc_fix_any),
+      .ecc_err_any            (acl_tmem_ecc_err_any),
+      .ecc_event              (acl_tmem_ecc_event),
+      .mnt_stall              (acl_tmem_mnt_stall)
+  );
 
   kc_resolve u_resolve (
       .clk                      (clk),
@@ -351,6 +787,8 @@ module kc_alpm
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .tmem_all_init_done    (tmem_all_init_done),
+      .lpm_present           (1'b1),
+      .acl_present           (1'b1),
       .cmd_upd_valid         (cmd_upd_valid),
       .cmd_upd_ready         (cmd_upd_ready),
       .cmd_upd_data          (cmd_upd_data),
@@ -361,6 +799,32 @@ module kc_alpm
       .upd_rcpt_last         (upd_rcpt_last),
       .rcpt_fifo_space       (rcpt_fifo_space),
       .upd_all_epoch         (upd_all_epoch),
+      .ctrl_lpm_start        (ctrl_lpm_start),
+      .ctrl_acl_start        (ctrl_acl_start),
+      .ctrl_all_hdr          (ctrl_all_hdr),
+      .ctrl_all_beats        (ctrl_all_beats),
+      .ctrl_all_parity       (ctrl_all_parity),
+      .ctrl_all_log_space    (ctrl_all_log_space),
+      .lpm_ctrl_done         (lpm_ctrl_done),
+      .lpm_ctrl_code         (lpm_ctrl_code),
+      .lpm_ctrl_change       (lpm_ctrl_change),
+      .lpm_ctrl_log_valid    (lpm_ctrl_log_valid),
+      .lpm_ctrl_log_row      (lpm_ctrl_log_row),
+      .acl_ctrl_done         (acl_ctrl_done),
+      .acl_ctrl_code         (acl_ctrl_code),
+      .acl_ctrl_change       (acl_ctrl_change),
+      .acl_ctrl_log_valid    (acl_ctrl_log_valid),
+      .acl_ctrl_log_row      (acl_ctrl_log_row),
+      .ctrl_lpm_settle_valid (ctrl_lpm_settle_valid),
+      .ctrl_acl_settle_valid (ctrl_acl_settle_valid),
+      .ctrl_all_settle_abort (ctrl_all_settle_abort),
+      .ctrl_all_settle_row   (ctrl_all_settle_row),
+      .lpm_ctrl_settle_ready (lpm_ctrl_settle_ready),
+      .lpm_ctrl_settle_idle  (lpm_ctrl_settle_idle),
+      .acl_ctrl_settle_ready (acl_ctrl_settle_ready),
+      .acl_ctrl_settle_idle  (acl_ctrl_settle_idle),
+      .ctrl_all_txn_settle   (ctrl_all_txn_settle),
+      .ctrl_all_txn_abort    (ctrl_all_txn_abort),
       .host_upd_seed_we      (host_upd_seed_we),
       .host_upd_seed_wdata   (host_upd_seed_wdata),
       .host_upd_cuckoo_bound (host_upd_cuckoo_bound),
@@ -399,6 +863,36 @@ module kc_alpm
       .upd_host_receipt_code (upd_host_receipt_code),
       .upd_host_commit       (upd_host_commit),
       .upd_host_abort        (upd_host_abort)
+  );
+
+  // the controller takes the aged entries once it has the scan ports, and the lpm engine drives the split
+  assign ctrl_scan_idle       = 1'b0;
+  assign ctrl_scan_aged_ready = 1'b0;
+
+  kc_upd_scan u_upd_scan (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .host_scan_enable    (host_scan_enable),
+      .host_scan_limit     (host_scan_limit),
+      .host_scan_interval  (host_scan_interval),
+      .host_scan_peek_valid(host_scan_peek_valid),
+      .host_scan_peek_stash(host_scan_peek_stash),
+      .host_scan_peek_addr (host_scan_peek_addr),
+      .scan_host_peek_done (scan_host_peek_done),
+      .scan_host_peek_data (scan_host_peek_data),
+      .scan_host_cursor    (scan_host_cursor),
+      .scan_host_passes    (scan_host_passes),
+      .ctrl_scan_idle      (ctrl_scan_idle),
+      .scan_ctrl_aged_valid(scan_ctrl_aged_valid),
+      .scan_ctrl_aged_loc  (scan_ctrl_aged_loc),
+      .ctrl_scan_aged_ready(ctrl_scan_aged_ready),
+      .scan_hitmem_req     (scan_hitmem_req),
+      .scan_hitmem_stash   (scan_hitmem_stash),
+      .scan_hitmem_age     (scan_hitmem_age),
+      .scan_hitmem_addr    (scan_hitmem_addr),
+      .hitmem_scan_gnt     (hitmem_scan_gnt),
+      .hitmem_scan_rvalid  (hitmem_scan_rvalid),
+      .hitmem_scan_rdata   (hitmem_scan_rdata)
   );
 
   kc_host_cmd u_host_cmd (
@@ -489,6 +983,17 @@ module kc_alpm
       .host_tmem_err_inj       (host_tmem_err_inj),
       .tmem_host_inj_taken     (tmem_host_inj_taken),
       .all_host_evt            (all_host_evt),
+      .host_scan_enable        (host_scan_enable),
+      .host_scan_limit         (host_scan_limit),
+      .host_scan_interval      (host_scan_interval),
+      .host_scan_peek_valid    (host_scan_peek_valid),
+      .host_scan_peek_stash    (host_scan_peek_stash),
+      .host_scan_peek_addr     (host_scan_peek_addr),
+      .scan_host_peek_done     (scan_host_peek_done),
+      .scan_host_peek_data     (scan_host_peek_data),
+      .scan_host_cursor        (scan_host_cursor),
+      .scan_host_passes        (scan_host_passes),
+      .lpm_host_split          (lpm_host_split),
       .host_keybld_prof_we     (host_keybld_prof_we),
       .host_keybld_prof_addr   (host_keybld_prof_addr),
       .host_keybld_prof_wdata  (host_keybld_prof_wdata),
