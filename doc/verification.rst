@@ -13,6 +13,14 @@ receipt that differs from the model's, or when its cycle watchdog sees no progre
 ``N passed, N failed``. Cases listed in ``dv/tests/cases/known_fail.list`` are run and reported but do not fail the
 target. Each of them is in the README's known-issues list.
 
+The model keeps the tables of every epoch still in the pipe as an undo log: the EM slots and stash, the LPM routes
+of each VRF and family, and the ACL rules with the place of each one. The LPM answer is the longest route of the
+lookup's VRF and family that covers the address, found length by length from the longest, so it equals a linear
+longest-match scan (the self-test compares the two over 3,000 random commands). The ACL answer is a scan of every
+rule of the lookup's width in priority order, ties to the lower rule ID. The merged decision is then computed from
+the three answers and the profile's resolution bits. Changes of an open transaction are kept apart until its
+commit, which turns them into one epoch, or its abort, which undoes them.
+
 Scoreboard checks
 -----------------
 
@@ -21,6 +29,23 @@ Scoreboard checks
   at entry.
 * Each receipt equals the model's receipt for the command, in command order.
 * Register reads, counters and interrupt bits where a test states them.
+
+Some outcomes depend on where the LPM engine places routes, which the specification leaves open. The model then
+accepts what the block reports, within these rules:
+
+* ``lpm_source`` must be 4 exactly when the winning route has length 0, and may be 1, 2 or 3 otherwise.
+  ``fwd_source`` must follow the reported value.
+* ``TABLE_FULL`` of an LPM command or of ``SET_SPLIT`` is taken from the receipt, and the model leaves its table
+  and split unchanged. ``TXN_TOO_LARGE`` of an LPM route command is taken where its bucket rows could exceed the
+  free rows of the log. A VRF default needs exactly one row, once per transaction.
+* Every such receipt is counted, and the tests whose tables are small fail when the count is not zero.
+
+ACL and EM placement is followed exactly, inside transactions too, so ``acl_overflow``, ``em_stash``, the
+refusals for room, the refusals of ``ACL_GROUP`` and the log rows of ACL and EM commands are predicted. From a rehash
+on, the model follows the EM table as a set of keys until the next reset, as :doc:`interface` allows.
+
+Commands whose outcome the model takes from the receipt, and every command after one of them, are applied to the
+model when their receipt shows. A result whose epoch the model has not reached yet is checked at that point.
 
 Top-level tests
 ---------------
@@ -67,6 +92,38 @@ Top-level tests
        at one per cycle of exactly the entries being moved.
    * - ``cuckoo_bound``
      - ``CUCKOO_BOUND`` at 0, 1, 2 and 64, with chains placed at exactly the bound and rolled back one move short.
+   * - ``rehash_traffic``
+     - Rehashes of both ways under lookups and commands, with pauses on a full row and the notices.
+   * - ``lpm_basic``
+     - A /0 route beside /32 and /64 routes in one VRF and across VRFs, next-hop changes of routes and defaults,
+       deletes that fall back to shorter routes and to the default, ``NOT_FOUND`` and ``UNSUPPORTED_MASK``.
+   * - ``lpm_random``
+     - 1,500 random inserts, modifies and deletes of nested routes in 48 VRFs with up to 300 routes present,
+       default changes, command gaps and receipt backpressure.
+   * - ``lpm_split_traffic``
+     - 900 routes into one IPv4 /16 and one IPv6 /48 while lookups hit that region in every cycle, so its buckets and
+       L1 entries split under traffic, then deletes of half of them.
+   * - ``lpm_set_split``
+     - ``SET_SPLIT`` down and up with IPv4 and IPv6 routes of 48 VRFs present, route changes between the moves and
+       lookups of both families.
+   * - ``acl_groups``
+     - 1, 2, 4, 8 and 16 groups of 160- and 320-bit masks, some with range bits, equal priorities inside a group,
+       and overflow rules above, below and level with the bank rules that match the same packet.
+   * - ``acl_random``
+     - Random inserts, action changes and deletes under full load, and rules that leave one epoch and come back with
+       another priority in the next.
+   * - ``txn_multi``
+     - 60 transactions of 1 to 14 EM, LPM and ACL changes, all-or-nothing or not, under full lookup load on the flows
+       that they change.
+   * - ``txn_abort``
+     - ``ABORT``, all-or-nothing with a failed command, ``BEGIN`` inside a transaction, ``COMMIT`` and ``ABORT``
+       outside one, and two transactions of 280 one-row EM inserts against the 256-row log.
+   * - ``resolve_merge``
+     - 160 flows with random EM entries, routes, VRF defaults and ACL rules of every disposition, looked up with every
+       setting of ``res_em_first`` and ``res_em_fallback``, and an uncorrectable EM slot under a routed flow.
+   * - ``lpm_update_rate``
+     - 10,000 route inserts and deletes with lookups in 75 % of cycles. It prints its cycle count and fails above
+       4,000,000 cycles.
 
 Planned tests
 -------------
@@ -78,7 +135,7 @@ These cases wait for the parts that later releases add. Each one checks a rule o
 * An audit that clears an uncorrectable route slot whose route was copied into pivot defaults, then a delete of that
   route and lookups across its range (R2-3).
 * ACL layouts of unequal groups, such as 15 groups of 200 rules and one of 1,096 (R2-4).
-* Transactions that modify or delete a key added earlier in the same transaction.
+* LPM fill at the capacity target with lookups, and ACL fill to 4,096 rules, at the top level.
 
 Unit testbenches
 ----------------

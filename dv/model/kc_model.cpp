@@ -46,6 +46,11 @@ void visit_profile(P& p, F f) {
 // record fields
 template <class R, class F>
 void visit_record(R& r, F f) {
+  f("decision", r.decision, 182, 2);
+  f("copy_cpu", r.copy_cpu, 181, 1);
+  f("class_value", r.class_value, 176, 5);
+  f("fwd_source", r.fwd_source, 173, 3);
+  f("fwd_result", r.fwd_result, 149, 24);
   f("epoch", r.epoch, 133, 16);
   f("profile", r.profile, 127, 6);
   f("init_miss", r.init_miss, 126, 1);
@@ -121,6 +126,8 @@ std::array<uint32_t, 30> Profile::window_words() const {
   put_bits(words.data(), 955, 1, lpm_enable);
   put_bits(words.data(), 956, 1, em_wide);
   put_bits(words.data(), 957, 1, em_enable);
+  put_bits(words.data(), 958, 1, res_em_fallback);
+  put_bits(words.data(), 959, 1, res_em_first);
   return words;
 }
 
@@ -135,6 +142,8 @@ Profile Profile::from_window(const std::array<uint32_t, 30>& words) {
   p.lpm_enable = get_bits(words.data(), 955, 1);
   p.em_wide = get_bits(words.data(), 956, 1);
   p.em_enable = get_bits(words.data(), 957, 1);
+  p.res_em_fallback = get_bits(words.data(), 958, 1);
+  p.res_em_first = get_bits(words.data(), 959, 1);
   return p;
 }
 
@@ -147,15 +156,15 @@ Record Record::unpack(const uint32_t* words) {
 }
 
 void Record::pack(uint32_t* words) const {
-  std::fill(words, words + 5, 0u);
+  std::fill(words, words + 6, 0u);
   visit_record(*this, [&](const char*, const auto& v, int lo, int width) { put_bits(words, lo, width, uint32_t(v)); });
 }
 
 bool Record::operator==(const Record& other) const {
-  uint32_t a[5], b[5];
+  uint32_t a[6], b[6];
   pack(a);
   other.pack(b);
-  return std::equal(a, a + 5, b);
+  return std::equal(a, a + 6, b);
 }
 
 std::string to_string(const Record& record) {
@@ -202,6 +211,168 @@ std::vector<uint64_t> cmd_em_delete(const EmKey& key, uint16_t cookie) {
 
 std::vector<uint64_t> cmd_rehash(int way, uint32_t seed, uint16_t cookie) {
   return {uint64_t(kRehash) << 56 | uint64_t(way & 1) << 48 | uint64_t(cookie) << 32 | seed};
+}
+
+std::vector<uint64_t> cmd_begin(bool all_or_nothing, uint16_t cookie) {
+  return {uint64_t(kBegin) << 56 | uint64_t(all_or_nothing) << 48 | uint64_t(cookie) << 32};
+}
+
+std::vector<uint64_t> cmd_commit(uint16_t cookie) { return {uint64_t(kCommit) << 56 | uint64_t(cookie) << 32}; }
+
+std::vector<uint64_t> cmd_abort(uint16_t cookie) { return {uint64_t(kAbort) << 56 | uint64_t(cookie) << 32}; }
+
+std::vector<uint64_t> cmd_set_split(int row, uint16_t cookie) {
+  return {uint64_t(kSetSplit) << 56 | uint64_t(cookie) << 32 | uint32_t(row & 0x1FFF)};
+}
+
+uint64_t prefix_of(uint64_t address, int length, bool ipv6) {
+  const int width = ipv6 ? 64 : 32;
+  if (!ipv6) address &= 0xFFFFFFFFull;
+  if (length <= 0) return 0;
+  if (length >= width) return address;
+  return address & ~((uint64_t(1) << (width - length)) - 1);
+}
+
+namespace {
+
+std::vector<uint64_t> lpm_beats(uint8_t opcode, const Route& route, uint16_t cookie) {
+  const uint32_t arg = uint32_t(route.length & 0x7F) << 16 | route.nexthop;
+  return {uint64_t(opcode) << 56 | uint64_t(route.ipv6) << 48 | uint64_t(cookie) << 32 | arg,
+          uint64_t(route.vrf & 0xFFF), route.ipv6 ? route.address : route.address & 0xFFFFFFFFull};
+}
+
+// 160-bit fields in three beats, the last one zero above bit 31; 320-bit fields in five
+void push_field(std::vector<uint64_t>& beats, const Bits& field, bool wide) {
+  if (wide) {
+    beats.insert(beats.end(), field.begin(), field.end());
+    return;
+  }
+  beats.push_back(field[0]);
+  beats.push_back(field[1]);
+  beats.push_back(field[2] & 0xFFFFFFFFull);
+}
+
+bool pull_field(const std::vector<uint64_t>& beats, size_t first, bool wide, Bits& field) {
+  field = Bits{};
+  for (int w = 0; w < (wide ? 5 : 3); ++w) field[w] = beats[first + w];
+  return wide || field[2] >> 32 == 0;
+}
+
+std::vector<uint64_t> acl_beats(uint8_t opcode, const AclRule& rule, uint16_t cookie) {
+  const uint32_t arg = uint32_t(rule.priority) << 16 | rule.rule_id;
+  std::vector<uint64_t> beats{uint64_t(opcode) << 56 | uint64_t(rule.wide) << 48 | uint64_t(cookie) << 32 | arg,
+                              uint64_t(rule.action & 0xFFFFFF)};
+  push_field(beats, rule.value, rule.wide);
+  push_field(beats, rule.mask, rule.wide);
+  return beats;
+}
+
+}  // namespace
+
+std::vector<uint64_t> cmd_lpm_insert(const Route& route, uint16_t cookie) {
+  return lpm_beats(kLpmInsert, route, cookie);
+}
+
+std::vector<uint64_t> cmd_lpm_delete(const Route& route, uint16_t cookie) {
+  return lpm_beats(kLpmDelete, route, cookie);
+}
+
+std::vector<uint64_t> cmd_acl_insert(const AclRule& rule, uint16_t cookie) {
+  return acl_beats(kAclInsert, rule, cookie);
+}
+
+std::vector<uint64_t> cmd_acl_delete(const AclRule& rule, uint16_t cookie) {
+  return acl_beats(kAclDelete, rule, cookie);
+}
+
+std::vector<uint64_t> cmd_acl_group(const AclGroupCfg& group, uint16_t cookie) {
+  std::vector<uint64_t> beats{
+      uint64_t(kAclGroup) << 56 | uint64_t(group.wide) << 48 | uint64_t(cookie) << 32 | uint32_t(group.group & 15),
+      uint64_t(group.bank_mask) << 32 | group.seed};
+  push_field(beats, group.mask, group.wide);
+  return beats;
+}
+
+uint32_t acl_action(int disp, bool copy_cpu, int class_value, uint16_t nexthop) {
+  return uint32_t(disp & 3) << 22 | uint32_t(copy_cpu) << 21 | uint32_t(class_value & 31) << 16 | nexthop;
+}
+
+Bits acl_key_bits(const std::vector<uint8_t>& key_bytes) {
+  Bits bits{};
+  const int n = int(key_bytes.size());
+  for (int i = 0; i < n; ++i) {
+    const int low = 8 * (n - 1 - i);
+    bits[low / 64] |= uint64_t(key_bytes[i]) << (low % 64);
+  }
+  return bits;
+}
+
+size_t command_beats(uint64_t head) {
+  const bool flag = head >> 48 & 1;
+  switch (uint8_t(head >> 56)) {
+    case kBegin:
+    case kCommit:
+    case kAbort:
+    case kRehash:
+    case kSetSplit:
+      return 1;
+    case kEmInsert:
+    case kEmDelete:
+      return flag ? 4 : 3;
+    case kLpmInsert:
+    case kLpmDelete:
+      return 3;
+    case kAclInsert:
+    case kAclDelete:
+      return flag ? 12 : 8;
+    case kAclGroup:
+      return flag ? 7 : 5;
+    default:
+      return 0;
+  }
+}
+
+void merge(const Profile& p, Record& r) {
+  r.decision = kDrop;
+  r.copy_cpu = false;
+  r.class_value = 0;
+  r.fwd_source = kFwdNone;
+  r.fwd_result = 0;
+  if (r.init_miss) return;
+
+  // forwarding result
+  const bool em = p.em_enable && r.em_hit;
+  const bool lpm = p.lpm_enable && r.lpm_hit;
+  const bool use_em = em && (!lpm || p.res_em_first);
+  const bool use_lpm = lpm && (em ? !p.res_em_first : !(p.em_enable && !p.res_em_fallback));
+  if (use_em) {
+    r.fwd_source = kFwdEm;
+    r.fwd_result = r.em_result & 0xFFFFFF;
+  } else if (use_lpm) {
+    static const uint8_t by_source[5] = {kFwdNone, kFwdLpmRoute, kFwdL2Default, kFwdL1Default, kFwdVrfDefault};
+    r.fwd_source = r.lpm_source <= 4 ? by_source[r.lpm_source] : uint8_t(kFwdNone);
+    r.fwd_result = r.lpm_nexthop;
+  }
+
+  // acl action over it
+  const bool forwarding = r.fwd_source != kFwdNone;
+  if (!(p.acl_enable && r.acl_hit)) {
+    r.decision = forwarding ? kForward : kDrop;
+    return;
+  }
+  const int disp = r.acl_action >> 22 & 3;
+  r.copy_cpu = r.acl_action >> 21 & 1;
+  r.class_value = r.acl_action >> 16 & 31;
+  if (disp == kRedirect) {
+    r.fwd_source = kFwdAclRedirect;
+    r.fwd_result = r.acl_action & 0xFFFF;
+  }
+  if (disp == kDeny)
+    r.decision = kDrop;
+  else if (disp == kTrapCpu)
+    r.decision = kTrap;
+  else
+    r.decision = r.fwd_source != kFwdNone ? kForward : kDrop;
 }
 
 bool is_notice(const Receipt& r) {
@@ -338,6 +509,21 @@ void Model::reset() {
   logical_.clear();
   loose_history_.clear();
   rehash_ = Rehash{};
+  routes_.clear();
+  acl_.clear();
+  groups_ = {};
+  group_valid_ = {};
+  bank_group_.fill(-1);
+  bank_seed_.fill(0);
+  acl_used_.assign(kAclBanks * 256 + kAclOverflow, 0);
+  acl_added_.clear();
+  acl_rollback_.clear();
+  acl_release_.clear();
+  split_ = kL3Rows;
+  pending_ = Undo{};
+  undo_.clear();
+  txn_ = Txn{};
+  unpredicted_ = Unpredicted{};
 }
 
 void Model::set_profile(int index, const Profile& p) {
@@ -386,25 +572,58 @@ Receipt Model::command(const std::vector<uint64_t>& beats, const Receipt* seen) 
   r.opcode = head >> 56;
   r.cookie = head >> 32;
   r.code = kBadCommand;
+  trace_ = Trace{};
 
   // flag bits other than wide and static, and arg[31:24] of an insert, are ignored
   EmKey key;
-  trace_ = Trace{};
-  if ((r.opcode == kEmInsert || r.opcode == kEmDelete) && decode_key(beats, key)) {
-    if (loose_)
-      r.code = loose_command(r.opcode == kEmInsert, key, head & 0xFFFFFF, head >> 49 & 1, seen);
-    else
-      r.code = em_command(r.opcode == kEmInsert, key, head & 0xFFFFFF, head >> 49 & 1);
+  switch (r.opcode) {
+    case kEmInsert:
+    case kEmDelete:
+      if (!decode_key(beats, key)) break;
+      if (loose_)
+        r.code = loose_command(r.opcode == kEmInsert, key, head & 0xFFFFFF, head >> 49 & 1, seen);
+      else
+        r.code = em_command(r.opcode == kEmInsert, key, head & 0xFFFFFF, head >> 49 & 1, seen);
+      break;
+    case kLpmInsert:
+    case kLpmDelete:
+      r.code = lpm_command(beats, seen);
+      break;
+    case kAclInsert:
+    case kAclDelete:
+      r.code = acl_command(beats, seen);
+      break;
+    case kAclGroup:
+      r.code = group_command(beats);
+      break;
+    case kSetSplit:
+      r.code = split_command(beats, seen);
+      break;
+    case kBegin:
+    case kCommit:
+    case kAbort:
+      r.code = txn_command(r.opcode, beats);
+      break;
+    case kRehash:
+      // accepted at once and run in the background
+      if (beats.size() == 1 && !rehash_.active) {
+        r.code = kOk;
+        if (!dry_) {
+          if (!loose_) enter_loose();
+          rehash_ = Rehash{true, false, int(head >> 48 & 1), uint32_t(head), r.cookie, 0};
+        }
+      }
+      break;
+    default:
+      break;
   }
 
-  // rehash, accepted at once and run in the background
-  if (r.opcode == kRehash && beats.size() == 1 && !rehash_.active) {
-    r.code = kOk;
-    if (!dry_) {
-      if (!loose_) enter_loose();
-      rehash_ = Rehash{true, false, int(head >> 48 & 1), uint32_t(head), r.cookie, 0};
-    }
-  }
+  // a command outside a transaction is a transaction of its own
+  const bool control = r.opcode == kCommit || r.opcode == kAbort || (r.opcode == kBegin && r.code == kOk) ||
+                       (r.opcode == kRehash && r.code == kOk);
+  if (txn_.open && !control && r.code != kOk && (r.code != kBadCommand || choices.bad_command_fails_txn))
+    txn_.failed = true;
+  if (!txn_.open && !control && !dry_) close_epoch();
   trace_.code = r.code;
   r.epoch = epoch();
   return r;
@@ -425,7 +644,7 @@ const Model::Slot& Model::at(const Work& w, int index) const {
 
 bool Model::is_free(const Work& w, int index) const {
   const Slot& x = at(w, index);
-  return x.kind == kEmpty && x.err != kBroken;
+  return x.kind == kEmpty && x.err != kBroken && !w.held.count(index);
 }
 
 // valid: the entry is not pending and none of its slots is uncorrectable
@@ -454,7 +673,7 @@ Placement Model::place(const Work& w, const std::array<int, 4>& rows, bool wide)
 
 int Model::free_stash(const Work& w) const {
   for (int e = 0; e < kStashOverflow; ++e) {
-    if (at(w, kTableSlots + e).kind == kEmpty) return e;
+    if (at(w, kTableSlots + e).kind == kEmpty && !w.held.count(kTableSlots + e)) return e;
   }
   return -1;
 }
@@ -602,11 +821,20 @@ bool Model::run_chain(Work& w, const Slot& entry) {
   return false;
 }
 
-uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool is_static) {
+uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool is_static, const Receipt* seen) {
+  // inside a transaction the command works on the table as the transaction has left it
+  const bool staged = txn_.open && !dry_;
+  Work w;
+  if (staged) w = em_work_;
+  w.transient.clear();
+  w.before.clear();
+  w.writes.clear();
+  w.injection = injection_;
+
   auto rows = rows_of(key);
   for (int b = 0; b < 4; ++b) {
     for (int s = 0; s < kSlots; ++s) {
-      if (slots_[rows[b] * kSlots + s].err == kBroken) return kUncorrectable;
+      if (at(w, rows[b] * kSlots + s).err == kBroken) return kUncorrectable;
     }
   }
 
@@ -615,36 +843,49 @@ uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool i
   int old_index = -1;
   for (int b = 0; b < 4; ++b) {
     for (int s = 0; s < kSlots; ++s) {
-      const Slot& x = slots_[rows[b] * kSlots + s];
+      const Slot& x = at(w, rows[b] * kSlots + s);
       if (x.kind == head && x.key == key.bytes) old_index = rows[b] * kSlots + s;
     }
   }
   for (int e = 0; e < kStash && old_index < 0; ++e) {
-    if (stash_[e].kind == head && stash_[e].key == key.bytes) old_index = kTableSlots + e;
+    const Slot& x = at(w, kTableSlots + e);
+    if (x.kind == head && x.key == key.bytes) old_index = kTableSlots + e;
   }
   if (!insert && old_index < 0) return kNotFound;
 
   // an insert that repeats the entry exactly changes nothing, so it does not commit
   if (insert && old_index >= 0) {
-    const Slot& old = old_index < kTableSlots ? slots_[old_index] : stash_[old_index - kTableSlots];
+    const Slot& old = at(w, old_index);
     if (old.result == (result & 0xFFFFFF) && old.is_static == is_static) return kOk;
   }
 
-  Work w;
-  w.injection = injection_;
   Slot entry;
   entry.kind = head;
   entry.key = key.bytes;
   entry.result = result & 0xFFFFFF;
   entry.is_static = is_static;
+  if (staged && old_index >= 0 && w.pending.count(old_index)) return em_pending_command(w, insert, old_index, entry);
 
-  // new copy, with the old copy's slots still taken; a modify never chains
+  // log rows: a bucket row of the new copy, or one free row before a chain, and the bucket row of the old copy
   int new_row = -1;
   std::map<int, Slot> new_changes;
   std::vector<int> settles;
+  Placement p;
+  if (insert) p = place(w, rows, key.wide);
+  const int old_bucket_row = old_index >= 0 && old_index < kTableSlots ? old_index / kSlots : -1;
+  if (insert && old_index < 0) {
+    const int need = p.bucket >= 0 || bound_ > 0;
+    if (!log_room(need, need, seen, true)) return kTxnTooLarge;
+  } else if (!insert || p.bucket >= 0 || free_stash(w) >= 0) {
+    const int new_bucket_row = insert && p.bucket >= 0 ? rows[p.bucket] : -1;
+    const int need = (old_bucket_row >= 0) + (new_bucket_row >= 0 && new_bucket_row != old_bucket_row);
+    if (!log_room(need, need, seen, true)) return kTxnTooLarge;
+  }
+
+  // new copy, with the old copy's slots still taken; a modify never chains
+  int stash_entry = -1;
+  bool chained = false;
   if (insert) {
-    Placement p = place(w, rows, key.wide);
-    bool chained = false;
     if (p.bucket >= 0) {
       new_row = rows[p.bucket];
       new_changes = placed(w, new_row, p, entry);
@@ -661,12 +902,12 @@ uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool i
       if (chained) settles.push_back(w.writes.front());
     }
     if (p.bucket < 0 && !chained) {
-      int e = free_stash(w);
-      if (e < 0) {
-        abandon(w);
+      stash_entry = free_stash(w);
+      if (stash_entry < 0) {
+        if (!staged) abandon(w);
         return old_index < 0 && bound_ > 0 ? kChainTooLong : kTableFull;
       }
-      w.next[kTableSlots + e] = entry;
+      w.next[kTableSlots + stash_entry] = entry;
     }
   }
 
@@ -689,9 +930,58 @@ uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool i
     settles.push_back(old_row);
   }
   chain_stats_.compactions += trace_.compactions;
-  if (insert && old_index < 0) ++count_;
-  if (!insert) --count_;
-  commit(w, settles);
+  const long delta = insert && old_index < 0 ? 1 : insert ? 0 : -1;
+  if (!staged) {
+    count_ += delta;
+    commit(w, settles);
+    return kOk;
+  }
+
+  // pending copies stay taken until the commit
+  const int taken = new_row >= 0 || chained;
+  log_fits(taken, taken, seen, true);
+  if (new_row >= 0) {
+    w.pending.insert(new_row * kSlots + p.slot);
+    if (key.wide) w.pending.insert(new_row * kSlots + p.slot + 1);
+  }
+  if (stash_entry >= 0) w.pending.insert(kTableSlots + stash_entry);
+  if (old_index >= 0) {
+    w.held.insert(old_index);
+    if (key.wide && old_index < kTableSlots) w.held.insert(old_index + 1);
+  }
+  trace_.writes = w.writes;
+  trace_.settles = settles;
+  injection_ = w.injection;
+  em_work_ = std::move(w);
+  em_dirty_ = true;
+  em_delta_ += delta;
+  txn_.changed = true;
+  return kOk;
+}
+
+// a pending copy of the transaction is rewritten in place or emptied, with no room and no log row
+uint8_t Model::em_pending_command(Work& w, bool insert, int old_index, const Slot& entry) {
+  const bool wide = entry.kind == kWideHead;
+  if (old_index >= kTableSlots) {
+    w.next[old_index] = insert ? entry : Slot{};
+  } else {
+    std::map<int, Slot> changes;
+    Slot tail = entry;
+    tail.kind = kWideTail;
+    changes[old_index] = insert ? entry : Slot{};
+    if (wide) changes[old_index + 1] = insert ? tail : Slot{};
+    write_row(w, old_index / kSlots, changes);
+  }
+  if (!insert) {
+    w.pending.erase(old_index);
+    if (wide && old_index < kTableSlots) w.pending.erase(old_index + 1);
+    --em_delta_;
+  }
+  trace_.writes = w.writes;
+  injection_ = w.injection;
+  em_work_ = std::move(w);
+  em_dirty_ = true;
+  txn_.changed = true;
   return kOk;
 }
 
@@ -758,6 +1048,7 @@ void Model::retire_before(uint16_t stamp) {
   oldest_ = number;
   while (!history_.empty() && history_.front().number < oldest_) history_.pop_front();
   while (!loose_history_.empty() && loose_history_.front().number <= oldest_) loose_history_.pop_front();
+  while (!undo_.empty() && undo_.front().number <= oldest_) undo_.pop_front();
 }
 
 const Model::EpochLog* Model::log_of(uint64_t number) const {
@@ -829,7 +1120,6 @@ void Model::answer(const View& v, const std::array<RowErr, 4>& errs, const EmKey
   }
 }
 
-// lpm and acl engines are not built, so every lpm and acl field stays zero, the valid bits too;
 // range_hits does not depend on acl_enable
 Record Model::base_record(const Pv& pv, int profile_index, uint16_t epoch, bool init_miss) const {
   const Profile& p = profiles_[profile_index & 63];
@@ -838,19 +1128,37 @@ Record Model::base_record(const Pv& pv, int profile_index, uint16_t epoch, bool 
   r.profile = profile_index & 63;
   r.init_miss = init_miss;
   r.em_valid = p.em_enable;
+  r.lpm_valid = p.lpm_enable;
+  r.acl_valid = p.acl_enable;
   r.range_hits = range_hits(ranges_, p, pv);
+  uint64_t number = 0;
+  if (!init_miss && internal_epoch(epoch, number)) {
+    answer_lpm(p, pv, number, r);
+    answer_acl(p, pv, r.range_hits, number, r);
+  }
   return r;
 }
 
 Record Model::expected(const Pv& pv, int profile_index, uint16_t epoch, bool init_miss) const {
   Record r = base_record(pv, profile_index, epoch, init_miss);
   const Profile& p = profiles_[profile_index & 63];
-  if (init_miss || !p.em_enable) return r;
-  EmKey key = em_key(p, pv);
-  View v = view(key, checked_epoch(epoch));
-  std::array<RowErr, 4> errs{};
-  for (int i = 0; i < 4 * kSlots; ++i) errs[i / kSlots][i % kSlots] = v.slots[i].err;
-  answer(v, errs, key, r);
+  if (!init_miss && p.em_enable) {
+    EmKey key = em_key(p, pv);
+    uint64_t number = checked_epoch(epoch);
+    if (loose_ && number >= loose_start_) {
+      LooseEntry entry;
+      if (loose_find(key, number, entry)) {
+        r.em_hit = true;
+        r.em_result = entry.result;
+      }
+    } else {
+      View v = view(key, number);
+      std::array<RowErr, 4> errs{};
+      for (int i = 0; i < 4 * kSlots; ++i) errs[i / kSlots][i % kSlots] = v.slots[i].err;
+      answer(v, errs, key, r);
+    }
+  }
+  merge(p, r);
   return r;
 }
 
@@ -858,30 +1166,51 @@ std::string Model::check(const Pv& pv, int profile_index, bool init_miss, const 
                          const std::vector<EmKey>& moving) const {
   uint64_t number = 0;
   if (!internal_epoch(got.epoch, number)) return "epoch " + hex(got.epoch) + " is retired or not committed";
-  const Profile& profile = profiles_[profile_index & 63];
+  const Profile& p = profiles_[profile_index & 63];
+  const Record base = base_record(pv, profile_index, got.epoch, init_miss);
+
+  // fields whose value depends on placement are taken from the result where the rules allow either
+  auto fit = [&](Record other, bool stash_free) {
+    if (stash_free && got.em_hit && other.em_hit) other.em_stash = got.em_stash;
+    if (other.lpm_hit && other.lpm_source == kLpmRoute && got.lpm_source >= kLpmRoute &&
+        got.lpm_source <= kLpmL1Default)
+      other.lpm_source = got.lpm_source;
+    if (!choices.acl_overflow_exact && other.acl_hit) other.acl_overflow = got.acl_overflow;
+    merge(p, other);
+    return other;
+  };
+  auto report = [&](const Record& want) {
+    return "epoch " + hex(got.epoch) + " profile " + std::to_string(profile_index) + ": " + diff(got, want);
+  };
+
   if (loose_ && number >= loose_start_) {
-    Record want = base_record(pv, profile_index, got.epoch, init_miss);
+    Record want = base;
     LooseEntry entry;
-    if (!init_miss && profile.em_enable && loose_find(em_key(profile, pv), number, entry)) {
+    if (!init_miss && p.em_enable && loose_find(em_key(p, pv), number, entry)) {
       want.em_hit = true;
       want.em_result = entry.result;
-      want.em_stash = got.em_stash;
     }
+    want = fit(want, true);
     if (got == want) return "";
-    return "epoch " + hex(got.epoch) + " profile " + std::to_string(profile_index) + ": " + diff(got, want);
+    return report(want);
   }
-  Record want = expected(pv, profile_index, got.epoch, init_miss);
-  const Profile& p = profiles_[profile_index & 63];
-  bool either = !init_miss && p.em_enable && std::find(moving.begin(), moving.end(), em_key(p, pv)) != moving.end();
-  auto same = [&](Record other) {
-    if (either && got.em_hit && other.em_hit) other.em_stash = got.em_stash;
-    return got == other;
-  };
-  if (same(want)) return "";
+
+  Record want = base;
+  bool either = false;
+  View v;
+  EmKey key;
+  if (!init_miss && p.em_enable) {
+    key = em_key(p, pv);
+    v = view(key, number);
+    std::array<RowErr, 4> errs{};
+    for (int i = 0; i < 4 * kSlots; ++i) errs[i / kSlots][i % kSlots] = v.slots[i].err;
+    answer(v, errs, key, want);
+    either = std::find(moving.begin(), moving.end(), key) != moving.end();
+  }
+  want = fit(want, either);
+  if (got == want) return "";
 
   if (!init_miss && p.em_enable) {
-    EmKey key = em_key(p, pv);
-    View v = view(key, number);
     auto states = row_states(v, number);
     size_t total = states[0].size() * states[1].size() * states[2].size() * states[3].size();
     for (size_t n = 0; n < total; ++n) {
@@ -891,12 +1220,12 @@ std::string Model::check(const Pv& pv, int profile_index, bool init_miss, const 
         errs[b] = states[b][rest % states[b].size()];
         rest /= states[b].size();
       }
-      Record other = base_record(pv, profile_index, got.epoch, init_miss);
+      Record other = base;
       answer(v, errs, key, other);
-      if (same(other)) return "";
+      if (got == fit(other, either)) return "";
     }
   }
-  return "epoch " + hex(got.epoch) + " profile " + std::to_string(profile_index) + ": " + diff(got, want);
+  return report(want);
 }
 
 std::pair<int, int> Model::lookup_ecc_counts(const Pv& pv, int profile_index, uint16_t epoch) const {
@@ -1007,8 +1336,20 @@ uint8_t Model::loose_command(bool insert, const EmKey& key, uint32_t result, boo
   if (insert && present && found->second.result == entry.result && found->second.is_static == is_static) return kOk;
   if (insert && seen) {
     const uint8_t failure = !present && bound_ > 0 ? kChainTooLong : kTableFull;
-    if (seen->code == failure) return failure;
+    if (seen->code == failure) {
+      ++unpredicted_.em_failed;
+      return failure;
+    }
   }
+
+  // a key added earlier in the open transaction is rewritten in place or emptied, which may log no row
+  bool added_here = false;
+  for (auto it = loose_history_.rbegin(); it != loose_history_.rend() && it->number > current_; ++it) {
+    if (it->key == k) added_here = !it->present;
+  }
+  const int low = added_here ? 0 : 1;
+  const int high = added_here ? 0 : insert && present ? 2 : 1;
+  if (!log_fits(low, high, seen, true)) return kTxnTooLarge;
   if (dry_) return kOk;
 
   LooseLog log;
@@ -1021,12 +1362,9 @@ uint8_t Model::loose_command(bool insert, const EmKey& key, uint32_t result, boo
     logical_[k] = entry;
   else
     logical_.erase(found);
-  count_ = logical_.size();
-  ++current_;
-  history_.push_back(EpochLog{current_, {}, {}});
+  txn_.changed = true;
 
-  // a paused rehash tries its row again after a delete
-  if (!insert) rehash_.paused = false;
+  if (!insert) txn_.em_deleted = true;
   return kOk;
 }
 
@@ -1050,6 +1388,448 @@ std::string Model::notice(const Receipt& got) {
   rehash_.paused = true;
   rehash_.cursor = got.info;
   return "";
+}
+
+bool Model::needs_receipt(const std::vector<uint64_t>& beats) const {
+  const uint8_t opcode = beats.empty() ? 0 : uint8_t(beats[0] >> 56);
+  if (loose_ || txn_.open) return true;
+  return opcode != kEmInsert && opcode != kEmDelete && opcode != kRehash;
+}
+
+Model::RouteKey Model::route_key(bool ipv6, uint16_t vrf, int length, uint64_t prefix) {
+  return RouteKey{prefix, uint32_t(ipv6) << 20 | uint32_t(vrf & 0xFFF) << 8 | uint32_t(length)};
+}
+
+bool Model::has_route(const Route& route) const {
+  return routes_.count(route_key(route.ipv6, route.vrf, route.length, prefix_of(route.address, route.length, route.ipv6)));
+}
+
+// the value at an epoch: the oldest change after it holds what the epoch saw
+int32_t Model::route_at(const RouteKey& k, uint64_t number) const {
+  auto found = routes_.find(k);
+  int32_t value = found == routes_.end() ? -1 : found->second;
+  auto old = pending_.routes.find(k);
+  if (old != pending_.routes.end()) value = old->second;
+  for (auto it = undo_.rbegin(); it != undo_.rend() && it->number > number; ++it) {
+    auto change = it->routes.find(k);
+    if (change != it->routes.end()) value = change->second;
+  }
+  return value;
+}
+
+Route Model::lpm_lookup(bool ipv6, uint16_t vrf, uint64_t address) const {
+  Route route;
+  route.ipv6 = ipv6;
+  route.vrf = vrf & 0xFFF;
+  route.length = -1;
+  for (int length = ipv6 ? 64 : 32; length >= 0; --length) {
+    auto found = routes_.find(route_key(ipv6, route.vrf, length, prefix_of(address, length, ipv6)));
+    if (found == routes_.end()) continue;
+    route.length = length;
+    route.address = prefix_of(address, length, ipv6);
+    route.nexthop = uint16_t(found->second);
+    break;
+  }
+  return route;
+}
+
+// the longest route of the vrf and family; a route longer than 0 may answer from any of the three levels
+void Model::answer_lpm(const Profile& p, const Pv& pv, uint64_t number, Record& r) const {
+  if (!p.lpm_enable) return;
+  const LpmKey key = lpm_key(p, pv);
+  for (int length = key.ipv6 ? 64 : 32; length >= 0; --length) {
+    const int32_t nexthop = route_at(route_key(key.ipv6, key.vrf, length, prefix_of(key.address, length, key.ipv6)), number);
+    if (nexthop < 0) continue;
+    r.lpm_hit = true;
+    r.lpm_nexthop = uint16_t(nexthop);
+    r.lpm_source = length == 0 ? kLpmVrfDefault : kLpmRoute;
+    return;
+  }
+}
+
+void Model::answer_acl(const Profile& p, const Pv& pv, uint16_t range_bits, uint64_t number, Record& r) const {
+  if (!p.acl_enable) return;
+  const Bits key = acl_key_bits(acl_key(p, pv, range_bits));
+  std::map<AclId, std::optional<AclEntry>> then;
+  for (auto& [id, old] : pending_.rules) then[id] = old;
+  for (auto it = undo_.rbegin(); it != undo_.rend() && it->number > number; ++it) {
+    for (auto& [id, old] : it->rules) then[id] = old;
+  }
+  bool hit = false;
+  uint16_t best_priority = 0, best_id = 0;
+  uint32_t best_action = 0;
+  bool best_overflow = false;
+  auto consider = [&](const AclId& id, const AclEntry& entry) {
+    if (std::get<0>(id) != p.acl_wide) return;
+    const Bits& value = std::get<2>(id);
+    const Bits& mask = std::get<1>(id);
+    for (int w = 0; w < 5; ++w) {
+      if ((key[w] & mask[w]) != value[w]) return;
+    }
+    const uint16_t priority = entry.priority, rule_id = std::get<3>(id);
+    if (hit && (priority < best_priority || (priority == best_priority && rule_id >= best_id))) return;
+    hit = true;
+    best_priority = priority;
+    best_id = rule_id;
+    best_action = entry.action;
+    best_overflow = entry.place >= kAclBanks * 256;
+  };
+  for (auto& [id, entry] : acl_) {
+    if (!then.count(id)) consider(id, entry);
+  }
+  for (auto& [id, old] : then) {
+    if (old) consider(id, *old);
+  }
+  if (!hit) return;
+  r.acl_hit = true;
+  r.acl_action = best_action;
+  r.acl_priority = best_priority;
+  r.acl_rule_id = best_id;
+  r.acl_overflow = best_overflow;
+}
+
+// rows a command adds to the transaction log; an unknown count may be refused where it could overflow
+bool Model::log_fits(int low, int high, const Receipt* seen, bool known) {
+  if (!txn_.open) return true;
+  const int depth = choices.log_depth;
+  bool fits = txn_.log_high + high <= depth;
+  if (!fits && txn_.log_low + low <= depth) fits = !(seen && seen->code == kTxnTooLarge);
+  if (!fits && seen && seen->code == kTxnTooLarge && (!known || txn_.log_low + low <= depth))
+    ++unpredicted_.txn_too_large;
+  if (!fits || dry_) return fits;
+  txn_.log_low += low;
+  txn_.log_high += high;
+  return true;
+}
+
+bool Model::log_room(int low, int high, const Receipt* seen, bool known) {
+  const bool was_dry = dry_;
+  dry_ = true;
+  const bool room = log_fits(low, high, seen, known);
+  dry_ = was_dry;
+  return room;
+}
+
+void Model::set_route(const RouteKey& k, int32_t nexthop) {
+  auto found = routes_.find(k);
+  if (!pending_.routes.count(k)) pending_.routes[k] = found == routes_.end() ? -1 : found->second;
+  if (nexthop < 0)
+    routes_.erase(k);
+  else
+    routes_[k] = nexthop;
+  txn_.changed = true;
+}
+
+void Model::set_rule(const AclId& id, const std::optional<AclEntry>& entry) {
+  auto found = acl_.find(id);
+  if (!pending_.rules.count(id)) {
+    pending_.rules[id] = found == acl_.end() ? std::nullopt : std::optional<AclEntry>(found->second);
+  }
+  if (entry)
+    acl_[id] = *entry;
+  else
+    acl_.erase(id);
+  txn_.changed = true;
+}
+
+// bits of the address below the length are ignored
+uint8_t Model::lpm_command(const std::vector<uint64_t>& beats, const Receipt* seen) {
+  if (beats.size() != 3 || beats[1] >> 12 != 0) return kBadCommand;
+  const uint64_t head = beats[0];
+  const bool insert = uint8_t(head >> 56) == kLpmInsert;
+  const bool ipv6 = head >> 48 & 1;
+  const int length = head >> 16 & 0x7F;
+  const uint16_t nexthop = uint16_t(head);
+  if (length > (ipv6 ? 64 : 32)) return kUnsupportedMask;
+  const RouteKey k = route_key(ipv6, uint16_t(beats[1]), length, prefix_of(beats[2], length, ipv6));
+  auto found = routes_.find(k);
+  const bool present = found != routes_.end();
+  if (!insert && !present) return kNotFound;
+  if (insert && present && found->second == nexthop) return kOk;
+
+  // room depends on placement, so a refusal is taken from the receipt
+  if (seen && seen->code == kTableFull) {
+    ++unpredicted_.lpm_table_full;
+    return kTableFull;
+  }
+  // a default takes the row of its vrf once per transaction; a bucket row depends on placement
+  const uint16_t vrf = uint16_t(beats[1]);
+  const bool new_row = length == 0 && !txn_.default_rows.count(vrf);
+  if (length == 0 && !log_fits(new_row, new_row, seen, true)) return kTxnTooLarge;
+  if (length > 0 && !log_fits(0, ipv6 ? 2 : 1, seen, false)) return kTxnTooLarge;
+  if (dry_) return kOk;
+  if (length == 0) txn_.default_rows.insert(vrf);
+  set_route(k, insert ? nexthop : -1);
+  return kOk;
+}
+
+int Model::group_of(bool wide, const Bits& mask) const {
+  for (int g = 0; g < kAclGroups; ++g) {
+    if (group_valid_[g] && groups_[g].wide == wide && groups_[g].mask == mask) return g;
+  }
+  return -1;
+}
+
+// the row of the group's bank with the most free slots, the lowest bank on a tie, else the lowest free overflow entry
+int Model::place_rule(bool wide, const Bits& mask, const Bits& value) const {
+  const int g = group_of(wide, mask);
+  if (g >= 0) {
+    const int n = wide ? 40 : 20;
+    std::vector<uint8_t> bytes(n);
+    for (int i = 0; i < n; ++i) {
+      const int low = 8 * (n - 1 - i);
+      bytes[i] = uint8_t(value[low / 64] >> (low % 64));
+    }
+    const uint32_t crc = crc32c(bytes.data(), n);
+    int best = -1, most = 0;
+    for (int b = 0; b < kAclBanks; ++b) {
+      if (bank_group_[b] != g) continue;
+      const int row = hash_mix(crc ^ bank_seed_[b]) & 63;
+      int free = 0, first = -1;
+      for (int s = 3; s >= 0; --s) {
+        if (acl_used_[b * 256 + row * 4 + s]) continue;
+        ++free;
+        first = b * 256 + row * 4 + s;
+      }
+      if (free > most) {
+        most = free;
+        best = first;
+      }
+    }
+    if (best >= 0) return best;
+  }
+  for (int e = 0; e < kAclOverflow; ++e) {
+    if (!acl_used_[kAclBanks * 256 + e]) return kAclBanks * 256 + e;
+  }
+  return -1;
+}
+
+void Model::release(int place) {
+  if (place >= 0 && place < int(acl_used_.size())) acl_used_[place] = 0;
+}
+
+size_t Model::acl_overflow_count() const {
+  size_t n = 0;
+  for (auto& [id, entry] : acl_) n += entry.place >= kAclBanks * 256;
+  for (auto& [id, old] : pending_.rules) {
+    if (acl_.count(id)) n -= acl_.at(id).place >= kAclBanks * 256;
+    if (old) n += old->place >= kAclBanks * 256;
+  }
+  return n;
+}
+
+uint8_t Model::acl_command(const std::vector<uint64_t>& beats, const Receipt* seen) {
+  (void)seen;
+  const uint64_t head = beats.empty() ? 0 : beats[0];
+  if (beats.size() != command_beats(head) || beats[1] >> 24 != 0) return kBadCommand;
+  AclRule rule;
+  rule.wide = head >> 48 & 1;
+  rule.rule_id = uint16_t(head);
+  rule.priority = uint16_t(head >> 16);
+  rule.action = uint32_t(beats[1]);
+  const size_t words = rule.wide ? 5 : 3;
+  if (!pull_field(beats, 2, rule.wide, rule.value) || !pull_field(beats, 2 + words, rule.wide, rule.mask))
+    return kBadCommand;
+  for (int w = 0; w < 5; ++w) rule.value[w] &= rule.mask[w];
+  const AclId id{rule.wide, rule.mask, rule.value, rule.rule_id};
+  const bool insert = uint8_t(head >> 56) == kAclInsert;
+  auto found = acl_.find(id);
+  const bool present = found != acl_.end();
+  const auto added = acl_added_.find(id);
+  const bool added_here = added != acl_added_.end();
+  auto row_of = [](int place) { return place < kAclBanks * 256 ? place / 4 : -1; };
+
+  // delete: a pending-add of the transaction is emptied at once and logs nothing
+  if (!insert) {
+    if (!present) return kNotFound;
+    const int place = found->second.place;
+    if (!added_here && !log_fits(row_of(place) >= 0, row_of(place) >= 0, seen, true)) return kTxnTooLarge;
+    if (dry_) return kOk;
+    if (added_here) {
+      release(place);
+      acl_rollback_.erase(std::remove(acl_rollback_.begin(), acl_rollback_.end(), place), acl_rollback_.end());
+      acl_added_.erase(added);
+    } else {
+      acl_release_.push_back(place);
+    }
+    set_rule(id, std::nullopt);
+    return kOk;
+  }
+
+  // insert: a repeat changes nothing, a pending-add of the transaction is rewritten in place
+  if (present && found->second.priority == rule.priority && found->second.action == rule.action) return kOk;
+  if (added_here) {
+    if (dry_) return kOk;
+    set_rule(id, AclEntry{rule.priority, rule.action, found->second.place});
+    return kOk;
+  }
+  const int place = place_rule(rule.wide, rule.mask, rule.value);
+  if (place < 0) return group_of(rule.wide, rule.mask) >= 0 ? kTableFull : kUnsupportedMask;
+  int rows = row_of(place) >= 0;
+  if (present && row_of(found->second.place) >= 0 && row_of(found->second.place) != row_of(place)) ++rows;
+  if (!log_fits(rows, rows, seen, true)) return kTxnTooLarge;
+  if (dry_) return kOk;
+  acl_used_[place] = 1;
+  acl_rollback_.push_back(place);
+  acl_added_[id] = place;
+  if (present) acl_release_.push_back(found->second.place);
+  set_rule(id, AclEntry{rule.priority, rule.action, place});
+  return kOk;
+}
+
+// a group changes at once and only over banks that hold no rule, so it never changes a lookup answer
+uint8_t Model::group_command(const std::vector<uint64_t>& beats) {
+  const uint64_t head = beats.empty() ? 0 : beats[0];
+  if (beats.size() != command_beats(head)) return kBadCommand;
+  AclGroupCfg cfg;
+  cfg.group = head & 15;
+  cfg.wide = head >> 48 & 1;
+  cfg.bank_mask = uint32_t(beats[1] >> 32);
+  cfg.seed = uint32_t(beats[1]);
+  if (!pull_field(beats, 2, cfg.wide, cfg.mask)) return kBadCommand;
+  const int g = cfg.group;
+  for (int b = 0; b < kAclBanks; ++b) {
+    const bool named = cfg.bank_mask >> b & 1;
+    if (named && bank_group_[b] >= 0 && bank_group_[b] != g) return kBadCommand;
+    if (!named && bank_group_[b] != g) continue;
+    for (int s = 0; s < 256; ++s) {
+      if (acl_used_[b * 256 + s]) return kBadCommand;
+    }
+  }
+  if (cfg.bank_mask != 0) {
+    for (int other = 0; other < kAclGroups; ++other) {
+      if (other != g && group_valid_[other] && groups_[other].wide == cfg.wide && groups_[other].mask == cfg.mask)
+        return kBadCommand;
+    }
+  }
+  if (dry_) return kOk;
+  for (int b = 0; b < kAclBanks; ++b) {
+    if (bank_group_[b] == g) bank_group_[b] = -1;
+    if (cfg.bank_mask >> b & 1) {
+      bank_group_[b] = g;
+      bank_seed_[b] = hash_mix(cfg.seed ^ uint32_t(uint64_t(b) * 0x9E3779B9u));
+    }
+  }
+  groups_[g] = cfg;
+  group_valid_[g] = cfg.bank_mask != 0;
+  return kOk;
+}
+
+// the split moves only over free rows, which depends on placement; it needs no commit and no transaction
+uint8_t Model::split_command(const std::vector<uint64_t>& beats, const Receipt* seen) {
+  if (beats.size() != 1) return kBadCommand;
+  const int row = int(beats[0] & 0x1FFF);
+  if (row > kL3Rows) return kBadCommand;
+  if (seen && seen->code == kTableFull) {
+    ++unpredicted_.split_full;
+    return kTableFull;
+  }
+  if (!dry_) split_ = row;
+  return kOk;
+}
+
+uint8_t Model::txn_command(uint8_t opcode, const std::vector<uint64_t>& beats) {
+  if (beats.size() != 1) return kBadCommand;
+  if (opcode == kBegin) {
+    if (txn_.open) return kBadCommand;
+    if (dry_) return kOk;
+    txn_ = Txn{};
+    txn_.open = true;
+    txn_.all_or_nothing = beats[0] >> 48 & 1;
+    return kOk;
+  }
+  if (!txn_.open) return kBadCommand;
+  if (dry_) return kOk;
+  uint8_t code = kOk;
+  if (opcode == kAbort) {
+    drop_pending();
+    code = choices.abort_code;
+  } else if (txn_.all_or_nothing && txn_.failed) {
+    drop_pending();
+    code = choices.failed_commit_code;
+  } else {
+    close_epoch();
+  }
+  txn_ = Txn{};
+  return code;
+}
+
+// the open changes become the next epoch, or vanish when there are none
+void Model::close_epoch() {
+  if (txn_.changed) {
+    ++current_;
+    EpochLog log{current_, {}, {}};
+    if (em_dirty_) {
+      for (auto& [index, v] : em_work_.next) {
+        Slot& slot = index < kTableSlots ? slots_[index] : stash_[index - kTableSlots];
+        log.undo.push_back({index, slot});
+        slot = v;
+      }
+      count_ += em_delta_;
+    }
+    history_.push_back(std::move(log));
+    if (!pending_.empty()) {
+      pending_.number = current_;
+      undo_.push_back(std::move(pending_));
+    }
+    if (loose_) count_ = logical_.size();
+    // a paused rehash tries its row again after a committed delete
+    if (txn_.em_deleted) rehash_.paused = false;
+  }
+  for (int place : acl_release_) release(place);
+  acl_release_.clear();
+  acl_rollback_.clear();
+  acl_added_.clear();
+  em_work_ = Work{};
+  em_dirty_ = false;
+  em_delta_ = 0;
+  pending_ = Undo{};
+  txn_.changed = false;
+  txn_.em_deleted = false;
+}
+
+void Model::drop_pending() {
+  for (auto& [k, old] : pending_.routes) {
+    if (old < 0)
+      routes_.erase(k);
+    else
+      routes_[k] = old;
+  }
+  for (auto& [id, old] : pending_.rules) {
+    if (old)
+      acl_[id] = *old;
+    else
+      acl_.erase(id);
+  }
+  // moves made by the transaction's chains stay, its new copies go and its old copies come back
+  for (auto& [index, v] : em_work_.next) {
+    if (em_work_.held.count(index)) continue;
+    Slot& slot = index < kTableSlots ? slots_[index] : stash_[index - kTableSlots];
+    if (em_work_.pending.count(index)) {
+      const uint8_t err = v.err;
+      slot = Slot{};
+      slot.err = err;
+    } else {
+      slot = v;
+    }
+  }
+  em_work_ = Work{};
+  em_dirty_ = false;
+  em_delta_ = 0;
+  for (int place : acl_rollback_) release(place);
+  acl_release_.clear();
+  acl_rollback_.clear();
+  acl_added_.clear();
+  while (!loose_history_.empty() && loose_history_.back().number > current_) {
+    const LooseLog& log = loose_history_.back();
+    if (log.present)
+      logical_[log.key] = log.old;
+    else
+      logical_.erase(log.key);
+    loose_history_.pop_back();
+  }
+  pending_ = Undo{};
+  txn_.changed = false;
 }
 
 }  // namespace kc

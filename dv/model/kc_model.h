@@ -5,8 +5,11 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <optional>
 #include <set>
 #include <string>
+#include <unordered_map>
+#include <tuple>
 #include <utility>
 #include <vector>
 
@@ -22,7 +25,20 @@ constexpr int kCodewordBits = 111;
 constexpr int kCuckooBoundMax = 64;
 constexpr uint16_t kLfsrReset = 0xACE1;
 
-enum Opcode : uint8_t { kEmInsert = 0x10, kEmDelete = 0x11, kRehash = 0x40 };
+enum Opcode : uint8_t {
+  kBegin = 0x01,
+  kCommit = 0x02,
+  kAbort = 0x03,
+  kEmInsert = 0x10,
+  kEmDelete = 0x11,
+  kLpmInsert = 0x20,
+  kLpmDelete = 0x21,
+  kAclInsert = 0x30,
+  kAclDelete = 0x31,
+  kAclGroup = 0x32,
+  kRehash = 0x40,
+  kSetSplit = 0x41
+};
 constexpr uint16_t kRehashEndInfo = 1024;
 enum Code : uint8_t {
   kOk = 0,
@@ -36,12 +52,45 @@ enum Code : uint8_t {
   kBadCommand = 8
 };
 
+enum Decision : uint8_t { kForward = 0, kDrop = 1, kTrap = 2 };
+enum FwdSource : uint8_t {
+  kFwdNone = 0,
+  kFwdEm = 1,
+  kFwdLpmRoute = 2,
+  kFwdL2Default = 3,
+  kFwdL1Default = 4,
+  kFwdVrfDefault = 5,
+  kFwdAclRedirect = 6
+};
+enum LpmSource : uint8_t { kLpmMiss = 0, kLpmRoute = 1, kLpmL2Default = 2, kLpmL1Default = 3, kLpmVrfDefault = 4 };
+enum AclDisp : uint8_t { kPermit = 0, kDeny = 1, kRedirect = 2, kTrapCpu = 3 };
+
+constexpr int kL3Rows = 6144;
+constexpr int kAclGroups = 16;
+constexpr int kAclBanks = 32;
+constexpr int kAclOverflow = 256;
+constexpr int kAclRules = 4096;
+
+// outcomes of the command set that the model keeps as settings
+struct OpenChoices {
+  // receipt code of ABORT, and of a COMMIT that aborts an all-or-nothing transaction
+  uint8_t abort_code = 0;
+  uint8_t failed_commit_code = 6;
+  // rows of the transaction log
+  int log_depth = 256;
+  // a failed command, malformed ones included, marks an all-or-nothing transaction failed
+  bool bad_command_fails_txn = true;
+  // acl_overflow is checked against the placement rule
+  bool acl_overflow_exact = true;
+};
+
 struct Sel {
   uint8_t pv_byte = 0;
   uint8_t mask = 0;
 };
 
 struct Profile {
+  bool res_em_first = false, res_em_fallback = false;
   bool em_enable = false, em_wide = false, lpm_enable = false, lpm_ipv6 = false, acl_enable = false, acl_wide = false;
   uint16_t lpm_vrf = 0;
   uint16_t acl_range_mask = 0;
@@ -69,6 +118,11 @@ struct EmKey {
 };
 
 struct Record {
+  uint8_t decision = 0;
+  bool copy_cpu = false;
+  uint8_t class_value = 0;
+  uint8_t fwd_source = 0;
+  uint32_t fwd_result = 0;
   uint16_t epoch = 0;
   uint8_t profile = 0;
   bool init_miss = false, em_valid = false, em_hit = false, em_stash = false, em_err = false;
@@ -87,6 +141,8 @@ struct Record {
 };
 std::string to_string(const Record& record);
 std::string diff(const Record& got, const Record& want);
+// the merged decision from the em, lpm and acl fields of the record
+void merge(const Profile& profile, Record& r);
 
 struct Receipt {
   uint8_t opcode = 0, code = 0;
@@ -99,6 +155,44 @@ struct Receipt {
 std::vector<uint64_t> cmd_em_insert(const EmKey& key, uint32_t result, bool is_static, uint16_t cookie);
 std::vector<uint64_t> cmd_em_delete(const EmKey& key, uint16_t cookie);
 std::vector<uint64_t> cmd_rehash(int way, uint32_t seed, uint16_t cookie);
+std::vector<uint64_t> cmd_begin(bool all_or_nothing, uint16_t cookie);
+std::vector<uint64_t> cmd_commit(uint16_t cookie);
+std::vector<uint64_t> cmd_abort(uint16_t cookie);
+std::vector<uint64_t> cmd_set_split(int row, uint16_t cookie);
+
+// ipv4 addresses in bits 31:0, ipv6/64 in 63:0; bits below the length are zero
+struct Route {
+  bool ipv6 = false;
+  uint16_t vrf = 0;
+  int length = 0;
+  uint64_t address = 0;
+  uint16_t nexthop = 0;
+};
+std::vector<uint64_t> cmd_lpm_insert(const Route& route, uint16_t cookie);
+std::vector<uint64_t> cmd_lpm_delete(const Route& route, uint16_t cookie);
+uint64_t prefix_of(uint64_t address, int length, bool ipv6);
+
+// 320 key bits, bit 0 in word 0 bit 0; the 16 range bits are bits 15:0
+using Bits = std::array<uint64_t, 5>;
+struct AclRule {
+  bool wide = false;
+  Bits value{}, mask{};
+  uint16_t priority = 0, rule_id = 0;
+  uint32_t action = 0;
+};
+struct AclGroupCfg {
+  int group = 0;
+  bool wide = false;
+  uint32_t bank_mask = 0, seed = 0;
+  Bits mask{};
+};
+std::vector<uint64_t> cmd_acl_insert(const AclRule& rule, uint16_t cookie);
+std::vector<uint64_t> cmd_acl_delete(const AclRule& rule, uint16_t cookie);
+std::vector<uint64_t> cmd_acl_group(const AclGroupCfg& group, uint16_t cookie);
+uint32_t acl_action(int disp, bool copy_cpu, int class_value, uint16_t nexthop);
+Bits acl_key_bits(const std::vector<uint8_t>& key_bytes);
+// beats a well-formed command of this header has, 0 for an opcode not in the command set
+size_t command_beats(uint64_t head);
 // a receipt that answers no command
 bool is_notice(const Receipt& r);
 
@@ -196,6 +290,20 @@ class Model {
   std::string check(const Pv& pv, int profile_index, bool init_miss, const Record& got,
                     const std::vector<EmKey>& moving = {}) const;
   uint16_t epoch() const { return static_cast<uint16_t>(current_); }
+  bool txn_open() const { return txn_.open; }
+  // a command whose outcome the model can only accept from the receipt
+  bool needs_receipt(const std::vector<uint64_t>& beats) const;
+  OpenChoices choices;
+  struct Unpredicted {
+    uint64_t lpm_table_full = 0, txn_too_large = 0, split_full = 0, em_failed = 0;
+  };
+  const Unpredicted& unpredicted() const { return unpredicted_; }
+  size_t route_count() const { return routes_.size(); }
+  size_t acl_count() const { return acl_.size(); }
+  int split() const { return split_; }
+  bool has_route(const Route& route) const;
+  // longest match at the committed epoch: length -1 on a miss
+  Route lpm_lookup(bool ipv6, uint16_t vrf, uint64_t address) const;
   void retire_before(uint16_t epoch);
   size_t em_count() const { return count_; }
   // counts of the settled rows of the stamped epoch
@@ -206,6 +314,8 @@ class Model {
   const Profile& profile(int index) const { return profiles_[index & 63]; }
   uint32_t seed_a() const { return seed_a_; }
   uint32_t seed_b() const { return seed_b_; }
+  // acl rules at the committed epoch held in the overflow array
+  size_t acl_overflow_count() const;
 
   // the settle of a command is a read-modify-write of its rows, so a single-bit flip made by the
   // command's first write is corrected there; clear this to keep it until the row's next command
@@ -244,9 +354,11 @@ class Model {
   };
 
   // the table as a command changes it, row write by row write
+  // pending holds the new copies of the command, or of the open transaction; held the old copies it removed
   struct Work {
     std::map<int, Slot> next;
     std::set<int> pending;
+    std::set<int> held;
     std::vector<std::pair<int, RowErr>> transient;
     std::vector<std::pair<int, RowErr>> before;
     std::vector<int> writes;
@@ -263,7 +375,8 @@ class Model {
     std::vector<std::pair<int, Slot>> before;
   };
 
-  uint8_t em_command(bool insert, const EmKey& key, uint32_t result, bool is_static);
+  uint8_t em_command(bool insert, const EmKey& key, uint32_t result, bool is_static, const Receipt* seen);
+  uint8_t em_pending_command(Work& w, bool insert, int old_index, const Slot& entry);
   std::array<int, 4> rows_of(const EmKey& key) const;
   const Slot& at(const Work& w, int index) const;
   bool is_free(const Work& w, int index) const;
@@ -283,6 +396,73 @@ class Model {
   std::array<std::vector<RowErr>, 4> row_states(const View& v, uint64_t number) const;
   Record base_record(const Pv& pv, int profile_index, uint16_t epoch, bool init_miss) const;
   static void answer(const View& v, const std::array<RowErr, 4>& errs, const EmKey& key, Record& r);
+
+  // lpm routes: prefix and {family, vrf, length}
+  struct RouteKey {
+    uint64_t prefix = 0;
+    uint32_t meta = 0;
+    bool operator==(const RouteKey& o) const { return prefix == o.prefix && meta == o.meta; }
+  };
+  struct RouteHash {
+    size_t operator()(const RouteKey& k) const { return std::hash<uint64_t>()(k.prefix * 0x9E3779B97F4A7C15ull ^ k.meta); }
+  };
+  // width, mask, masked value and rule id; a place below 8192 is a bank slot, above it an overflow entry
+  using AclId = std::tuple<bool, Bits, Bits, uint16_t>;
+  struct AclEntry {
+    uint16_t priority = 0;
+    uint32_t action = 0;
+    int place = 0;
+  };
+  // changes of one epoch, each with the value it replaced
+  struct Undo {
+    uint64_t number = 0;
+    std::unordered_map<RouteKey, int32_t, RouteHash> routes;
+    std::map<AclId, std::optional<AclEntry>> rules;
+    bool empty() const { return routes.empty() && rules.empty(); }
+  };
+  struct Txn {
+    bool open = false, all_or_nothing = false, failed = false, changed = false, em_deleted = false;
+    std::set<uint16_t> default_rows;
+    int log_low = 0, log_high = 0;
+  };
+  static RouteKey route_key(bool ipv6, uint16_t vrf, int length, uint64_t prefix);
+  int32_t route_at(const RouteKey& k, uint64_t number) const;
+  void answer_lpm(const Profile& p, const Pv& pv, uint64_t number, Record& r) const;
+  void answer_acl(const Profile& p, const Pv& pv, uint16_t range_bits, uint64_t number, Record& r) const;
+  uint8_t lpm_command(const std::vector<uint64_t>& beats, const Receipt* seen);
+  uint8_t acl_command(const std::vector<uint64_t>& beats, const Receipt* seen);
+  uint8_t group_command(const std::vector<uint64_t>& beats);
+  uint8_t split_command(const std::vector<uint64_t>& beats, const Receipt* seen);
+  uint8_t txn_command(uint8_t opcode, const std::vector<uint64_t>& beats);
+  bool log_fits(int low, int high, const Receipt* seen, bool known);
+  bool log_room(int low, int high, const Receipt* seen, bool known);
+  void set_route(const RouteKey& k, int32_t nexthop);
+  void set_rule(const AclId& id, const std::optional<AclEntry>& entry);
+  void close_epoch();
+  void drop_pending();
+  int group_of(bool wide, const Bits& mask) const;
+  int place_rule(bool wide, const Bits& mask, const Bits& value) const;
+  void release(int place);
+
+  std::unordered_map<RouteKey, int32_t, RouteHash> routes_;
+  std::map<AclId, AclEntry> acl_;
+  std::array<AclGroupCfg, kAclGroups> groups_{};
+  std::array<bool, kAclGroups> group_valid_{};
+  std::array<int, kAclBanks> bank_group_{};
+  std::array<uint32_t, kAclBanks> bank_seed_{};
+  std::vector<uint8_t> acl_used_;
+  // places of the open transaction: new copies freed by an abort, old copies freed by the settle
+  std::map<AclId, int> acl_added_;
+  std::vector<int> acl_rollback_, acl_release_;
+  int split_ = kL3Rows;
+  Undo pending_;
+  std::deque<Undo> undo_;
+  Txn txn_;
+  Unpredicted unpredicted_;
+  // em changes of the open transaction, applied to the slots at its commit
+  Work em_work_;
+  bool em_dirty_ = false;
+  long em_delta_ = 0;
 
   // logical table once placement is unknown: key with its width byte first
   using LooseKey = std::array<uint8_t, 19>;

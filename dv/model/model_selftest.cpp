@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <string>
@@ -190,11 +191,13 @@ void test_encoding() {
   EXPECT(r.opcode == 0x10 && r.code == kBadCommand && r.cookie == 0x1234 && r.epoch == 5 && r.info == 0);
   EXPECT(r.pack() == 0x1008123400050000ull);
 
-  uint32_t words[5] = {0x1357BEEF, 0, 0x50000000, 0x92AF37BC, 0x2469F};
+  uint32_t words[6] = {0x1357BEEF, 0, 0x50000000, 0x92AF37BC, 0x8022469F, 0x0091D565};
   Record rec = Record::unpack(words);
   EXPECT(rec.epoch == 0x1234 && rec.profile == 0x3F && rec.em_hit && !rec.em_stash && rec.em_result == 0xABCDEF);
   EXPECT(rec.lpm_source == 5 && rec.acl_rule_id == 0x1357 && rec.range_hits == 0xBEEF && !rec.init_miss);
-  uint32_t back[5];
+  EXPECT(rec.fwd_result == 0xAB2C01 && rec.fwd_source == 6 && rec.class_value == 0x11 && !rec.copy_cpu &&
+         rec.decision == 2);
+  uint32_t back[6];
   rec.pack(back);
   EXPECT(std::memcmp(words, back, sizeof words) == 0);
 }
@@ -438,9 +441,17 @@ void test_malformed() {
   EmKey key = family(1);
   auto good = cmd_em_insert(key, 5, false, 0x42);
   std::vector<std::vector<uint64_t>> bad;
-  bad.push_back({0x0100005500000000ull});
+  bad.push_back({0x0100005500000000ull, 0});
   bad.push_back({0x0200000100000000ull});
-  bad.push_back({0x2000000200000000ull, 0, 0});
+  bad.push_back({0x2000000200000000ull, 0});
+  bad.push_back({0x2000000200000000ull, 1ull << 12, 0});
+  bad.push_back({0x0200000100000000ull | 7});
+  bad.push_back({0x0300000100000000ull});
+  bad.push_back({0x4100000100000000ull | 6145});
+  bad.push_back({0x3000000100000000ull, 0, 0, 0, 0, 0, 0});
+  bad.push_back({0x3000000100000000ull, 0, 0, 0, 1ull << 32, 0, 0, 0});
+  bad.push_back({0x3000000100000000ull, 1ull << 24, 0, 0, 0, 0, 0, 0});
+  bad.push_back({0x3201000100000000ull, 0, 0, 0, 0, 0});
   bad.push_back({0x4200000300000000ull});
   bad.push_back({good[0], good[1]});
   bad.push_back({good[0], good[1], good[2], 0});
@@ -467,6 +478,364 @@ void test_malformed() {
   EmKey high = key;
   high.bytes[0] = 0xFF;
   EXPECT(model.command(cmd_em_insert(high, 6, false, 0)).code == kOk && model.locate(high).found);
+}
+
+// profile 3 with all three lookups from pv bytes: em 0..8, lpm 10..19, acl 20..37
+Profile all_profile(bool ipv6) {
+  Profile p;
+  p.em_enable = p.lpm_enable = p.acl_enable = true;
+  p.res_em_fallback = true;
+  p.lpm_ipv6 = ipv6;
+  for (int i = 0; i < 9; ++i) p.em_sel[i] = Sel{uint8_t(i), 0xFF};
+  p.lpm_sel[0] = Sel{10, 0x0F};
+  for (int i = 1; i < 10; ++i) p.lpm_sel[i] = Sel{uint8_t(10 + i), 0xFF};
+  for (int i = 0; i < 18; ++i) p.acl_sel[i] = Sel{uint8_t(20 + i), 0xFF};
+  return p;
+}
+
+Pv route_pv(uint16_t vrf, uint64_t address, bool ipv6) {
+  Pv pv;
+  pv.bytes[10] = uint8_t(vrf >> 8);
+  pv.bytes[11] = uint8_t(vrf);
+  const int bytes = ipv6 ? 8 : 4;
+  for (int i = 0; i < bytes; ++i) pv.bytes[12 + i] = uint8_t(address >> (8 * (bytes - 1 - i)));
+  return pv;
+}
+
+Route route(bool ipv6, uint16_t vrf, int length, uint64_t address, uint16_t nexthop) {
+  Route r;
+  r.ipv6 = ipv6;
+  r.vrf = vrf;
+  r.length = length;
+  r.address = prefix_of(address, length, ipv6);
+  r.nexthop = nexthop;
+  return r;
+}
+
+// the linear scan that the table must equal
+int linear(const std::vector<Route>& routes, bool ipv6, uint16_t vrf, uint64_t address) {
+  int best = -1, length = -1;
+  for (const Route& r : routes) {
+    if (r.ipv6 != ipv6 || r.vrf != vrf || r.length <= length) continue;
+    if (prefix_of(address, r.length, ipv6) != r.address) continue;
+    best = r.nexthop;
+    length = r.length;
+  }
+  return best;
+}
+
+void test_lpm() {
+  Model model;
+  model.set_profile(3, all_profile(false));
+  model.set_profile(4, all_profile(true));
+  auto send = [&](const std::vector<uint64_t>& beats) { return model.command(beats); };
+  EXPECT(send(cmd_lpm_insert(route(false, 5, 0, 0, 100), 1)).code == kOk && model.epoch() == 1);
+  EXPECT(send(cmd_lpm_insert(route(false, 5, 8, 0x0A000000, 101), 2)).code == kOk);
+  EXPECT(send(cmd_lpm_insert(route(false, 5, 32, 0x0A010203, 102), 3)).code == kOk);
+  EXPECT(send(cmd_lpm_insert(route(true, 5, 64, 0x0A01020304050607ull, 103), 4)).code == kOk);
+  EXPECT(send(cmd_lpm_insert(route(false, 5, 33, 0, 1), 5)).code == kUnsupportedMask && model.epoch() == 4);
+  EXPECT(send(cmd_lpm_insert(route(true, 5, 65, 0, 1), 5)).code == kUnsupportedMask);
+  EXPECT(send(cmd_lpm_delete(route(false, 6, 8, 0x0A000000, 0), 6)).code == kNotFound);
+  EXPECT(send(cmd_lpm_insert(route(false, 5, 8, 0x0A000000, 101), 7)).code == kOk && model.epoch() == 4);
+
+  Record r = model.expected(route_pv(5, 0x0A010203, false), 3, 4, false);
+  EXPECT(r.lpm_valid && r.lpm_hit && r.lpm_nexthop == 102 && r.lpm_source == kLpmRoute);
+  r = model.expected(route_pv(5, 0x0A010204, false), 3, 4, false);
+  EXPECT(r.lpm_nexthop == 101);
+  r = model.expected(route_pv(5, 0x0B000000, false), 3, 4, false);
+  EXPECT(r.lpm_nexthop == 100 && r.lpm_source == kLpmVrfDefault);
+  r = model.expected(route_pv(5, 0x0B000000, false), 3, 1, false);
+  EXPECT(r.lpm_nexthop == 100 && r.lpm_hit);
+  r = model.expected(route_pv(5, 0x0A010203, false), 3, 1, false);
+  EXPECT(r.lpm_nexthop == 100);
+  r = model.expected(route_pv(5, 0x0A01020304050607ull, true), 4, 4, false);
+  EXPECT(r.lpm_nexthop == 103 && r.lpm_hit);
+  r = model.expected(route_pv(5, 0x0A01020304050606ull, true), 4, 4, false);
+  EXPECT(!r.lpm_hit && r.lpm_source == 0 && r.fwd_source == kFwdNone && r.decision == kDrop);
+  r = model.expected(route_pv(6, 0x0A010203, false), 3, 4, false);
+  EXPECT(!r.lpm_hit);
+
+  // the placement-dependent source is taken from the result
+  Record got = model.expected(route_pv(5, 0x0A010203, false), 3, 4, false);
+  got.lpm_source = kLpmL2Default;
+  got.fwd_source = kFwdL2Default;
+  EXPECT(model.check(route_pv(5, 0x0A010203, false), 3, false, got).empty());
+  got.lpm_source = kLpmVrfDefault;
+  got.fwd_source = kFwdVrfDefault;
+  EXPECT(!model.check(route_pv(5, 0x0A010203, false), 3, false, got).empty());
+  got = model.expected(route_pv(5, 0x0B000000, false), 3, 4, false);
+  got.lpm_source = kLpmRoute;
+  got.fwd_source = kFwdLpmRoute;
+  EXPECT(!model.check(route_pv(5, 0x0B000000, false), 3, false, got).empty());
+
+  // a refusal for room is taken from the receipt and changes nothing
+  Receipt full;
+  full.code = kTableFull;
+  EXPECT(model.command(cmd_lpm_insert(route(false, 5, 24, 0x0A0B0C00, 9), 8), &full).code == kTableFull);
+  EXPECT(model.epoch() == 4 && !model.has_route(route(false, 5, 24, 0x0A0B0C00, 9)));
+  EXPECT(model.unpredicted().lpm_table_full == 1);
+
+  // random routes against the linear scan, at every epoch
+  std::vector<std::vector<Route>> tables{{}};
+  std::vector<Route> live;
+  Model random;
+  random.set_profile(3, all_profile(false));
+  random.set_profile(4, all_profile(true));
+  uint64_t x = 88172645463325252ull;
+  auto next = [&] {
+    x ^= x << 13;
+    x ^= x >> 7;
+    x ^= x << 17;
+    return x;
+  };
+  bool ok = true;
+  for (int n = 0; n < 3000; ++n) {
+    const bool ipv6 = next() & 1;
+    Route rt;
+    if (!live.empty() && next() % 3 == 0) {
+      rt = live[next() % live.size()];
+      if (next() & 1) {
+        ok = ok && random.command(cmd_lpm_delete(rt, 1)).code == kOk;
+        live.erase(std::find_if(live.begin(), live.end(), [&](const Route& o) {
+          return o.ipv6 == rt.ipv6 && o.vrf == rt.vrf && o.length == rt.length && o.address == rt.address;
+        }));
+        tables.push_back(live);
+        continue;
+      }
+      rt.length = std::min<int>(rt.length + int(next() % 6), rt.ipv6 ? 64 : 32);
+      rt.address = prefix_of(rt.address | (next() & 0xFFFF), rt.length, rt.ipv6);
+    } else {
+      rt = route(ipv6, uint16_t(next() % 4), int(next() % (ipv6 ? 65 : 33)), next(), 0);
+    }
+    rt.nexthop = uint16_t(next());
+    ok = ok && random.command(cmd_lpm_insert(rt, 1)).code == kOk;
+    auto same = std::find_if(live.begin(), live.end(), [&](const Route& o) {
+      return o.ipv6 == rt.ipv6 && o.vrf == rt.vrf && o.length == rt.length && o.address == rt.address;
+    });
+    if (same != live.end()) {
+      if (same->nexthop == rt.nexthop) continue;
+      *same = rt;
+    } else {
+      live.push_back(rt);
+    }
+    tables.push_back(live);
+  }
+  EXPECT(ok && random.epoch() == tables.size() - 1);
+  int checked = 0, mismatches = 0;
+  for (int n = 0; n < 4000; ++n) {
+    const size_t e = tables.size() - 1 - next() % 40;
+    const bool ipv6 = next() & 1;
+    const uint16_t vrf = uint16_t(next() % 4);
+    uint64_t address = next();
+    const auto& table = tables[e];
+    if (!table.empty() && (next() & 1)) {
+      const Route& base = table[next() % table.size()];
+      if (base.ipv6 == ipv6 && base.length > 0) {
+        const int free_bits = (ipv6 ? 64 : 32) - base.length;
+        address = base.address | (free_bits == 64 ? address : address & ((uint64_t(1) << free_bits) - 1));
+      }
+    }
+    if (!ipv6) address &= 0xFFFFFFFF;
+    const int want = linear(table, ipv6, vrf, address);
+    Record got = random.expected(route_pv(vrf, address, ipv6), ipv6 ? 4 : 3, uint16_t(e), false);
+    mismatches += got.lpm_hit != (want >= 0) || (want >= 0 && got.lpm_nexthop != want);
+    ++checked;
+  }
+  EXPECT(checked == 4000 && mismatches == 0);
+}
+
+Bits bits_of(uint64_t low, uint64_t mid, uint64_t high) { return Bits{low, mid, high, 0, 0}; }
+
+void test_acl() {
+  Model model;
+  model.set_profile(3, all_profile(false));
+  Pv pv;
+  for (int i = 0; i < 18; ++i) pv.bytes[20 + i] = uint8_t(0x10 + i);
+  const Bits key = acl_key_bits(acl_key(model.profile(3), pv, 0));
+  EXPECT(key[2] == 0x10111213ull && key[1] == 0x1415161718191A1Bull && key[0] == 0x1C1D1E1F20210000ull);
+  auto rule = [&](const Bits& mask, uint16_t priority, uint16_t id, uint32_t action) {
+    AclRule r;
+    r.mask = mask;
+    for (int w = 0; w < 5; ++w) r.value[w] = key[w] & mask[w];
+    r.priority = priority;
+    r.rule_id = id;
+    r.action = action;
+    return r;
+  };
+  const Bits all = bits_of(~0ull, ~0ull, 0xFFFFFFFFull);
+  AclRule a = rule(all, 10, 7, acl_action(kPermit, true, 3, 0x55));
+  AclRule b = rule(bits_of(0, 0, 0xFF000000ull), 10, 5, acl_action(kDeny, false, 1, 0));
+  AclRule c = rule(bits_of(0xFFFF, 0, 0), 20, 9, acl_action(kRedirect, false, 2, 0x1234));
+  c.value[0] ^= 1;
+  auto beats = cmd_acl_insert(a, 0x10);
+  EXPECT(beats.size() == 8 && beats[1] == a.action && beats[4] >> 32 == 0 && (beats[0] & 0xFFFFFFFF) == (10u << 16 | 7));
+  EXPECT(model.command(beats).code == kOk && model.epoch() == 1);
+  EXPECT(model.command(cmd_acl_insert(b, 0x11)).code == kOk);
+  EXPECT(model.command(cmd_acl_insert(c, 0x12)).code == kOk);
+  EXPECT(model.command(cmd_acl_insert(a, 0x13)).code == kOk && model.epoch() == 3);
+  Record r = model.expected(pv, 3, 3, false);
+  EXPECT(r.acl_hit && r.acl_rule_id == 5 && r.acl_priority == 10 && r.decision == kDrop && r.class_value == 1);
+  r = model.expected(pv, 3, 1, false);
+  EXPECT(r.acl_hit && r.acl_rule_id == 7 && r.copy_cpu && r.class_value == 3 && r.decision == kDrop);
+  c.value[0] ^= 1;
+  EXPECT(model.command(cmd_acl_insert(c, 0x14)).code == kOk);
+  r = model.expected(pv, 3, 4, false);
+  EXPECT(r.acl_rule_id == 9 && r.fwd_source == kFwdAclRedirect && r.fwd_result == 0x1234 && r.decision == kForward);
+  EXPECT(model.command(cmd_acl_delete(c, 0x15)).code == kOk);
+  EXPECT(model.command(cmd_acl_delete(c, 0x16)).code == kNotFound && model.epoch() == 5);
+  r = model.expected(pv, 3, 5, false);
+  EXPECT(r.acl_rule_id == 5);
+  r = model.expected(pv, 3, 4, false);
+  EXPECT(r.acl_rule_id == 9);
+
+  // no group: every rule is in the overflow array
+  r = model.expected(pv, 3, 5, false);
+  EXPECT(r.acl_overflow);
+  AclGroupCfg g;
+  g.group = 2;
+  g.mask = all;
+  g.bank_mask = 3;
+  EXPECT(model.command(cmd_acl_group(g, 0x18)).code == kOk && model.epoch() == 5);
+  AclRule e = rule(all, 50, 11, acl_action(kPermit, false, 0, 0));
+  EXPECT(model.command(cmd_acl_insert(e, 0x19)).code == kOk && model.epoch() == 6);
+  r = model.expected(pv, 3, 6, false);
+  EXPECT(r.acl_rule_id == 11 && !r.acl_overflow);
+  EXPECT(model.expected(pv, 3, 5, false).acl_overflow);
+  g.group = 3;
+  EXPECT(model.command(cmd_acl_group(g, 0x1A)).code == kBadCommand);
+  g.group = 2;
+  g.bank_mask = 0;
+  EXPECT(model.command(cmd_acl_group(g, 0x1B)).code == kBadCommand);
+  EXPECT(model.command(cmd_acl_delete(e, 0x1C)).code == kOk);
+  EXPECT(model.command(cmd_acl_group(g, 0x1D)).code == kOk && model.epoch() == 7);
+
+  // the overflow array fills, then a rule of no group is refused
+  uint8_t code = kOk;
+  int added = 0;
+  for (uint16_t id = 100; code == kOk && id < 400; ++id) {
+    code = model.command(cmd_acl_insert(rule(bits_of(0xFFFF0000ull, 0, 0), 1, id, 0), 0x20)).code;
+    added += code == kOk;
+  }
+  EXPECT(code == kUnsupportedMask && model.acl_overflow_count() == 256 && added == 256 - 3);
+}
+
+void test_txn() {
+  Model model;
+  identity_profiles(model);
+  model.set_profile(3, all_profile(false));
+  EmKey key = family(3);
+  EXPECT(model.command(cmd_commit(1)).code == kBadCommand);
+  EXPECT(model.command(cmd_abort(2)).code == kBadCommand);
+  EXPECT(model.command(cmd_begin(false, 3)).code == kOk && model.txn_open());
+  EXPECT(model.command(cmd_begin(false, 4)).code == kBadCommand && model.txn_open());
+  EXPECT(model.command(cmd_em_insert(key, 0x44, false, 5)).code == kOk);
+  EXPECT(model.command(cmd_lpm_insert(route(false, 1, 0, 0, 7), 6)).code == kOk);
+  Receipt r = model.command(cmd_lpm_delete(route(false, 1, 8, 0, 7), 7));
+  EXPECT(r.code == kNotFound && r.epoch == 0);
+  EXPECT(model.em_count() == 0 && !lookup(model, key, 0).em_hit);
+  EXPECT(!model.expected(route_pv(1, 5, false), 3, 0, false).lpm_hit);
+  r = model.command(cmd_commit(8));
+  EXPECT(r.code == kOk && r.epoch == 1 && !model.txn_open() && model.em_count() == 1);
+  EXPECT(lookup(model, key, 1).em_result == 0x44 && !lookup(model, key, 0).em_hit);
+  EXPECT(model.expected(route_pv(1, 5, false), 3, 1, false).lpm_nexthop == 7);
+
+  // abort, an empty commit and an all-or-nothing transaction with a failed command
+  EXPECT(model.command(cmd_begin(false, 9)).code == kOk);
+  EXPECT(model.command(cmd_em_delete(key, 10)).code == kOk);
+  EXPECT(model.command(cmd_lpm_delete(route(false, 1, 0, 0, 0), 11)).code == kOk);
+  r = model.command(cmd_abort(12));
+  EXPECT(r.code == model.choices.abort_code && r.epoch == 1 && lookup(model, key, 1).em_hit);
+  EXPECT(model.command(cmd_begin(false, 13)).code == kOk);
+  EXPECT(model.command(cmd_em_delete(family(4), 14)).code == kNotFound);
+  EXPECT(model.command(cmd_commit(15)).epoch == 1);
+  EXPECT(model.command(cmd_begin(true, 16)).code == kOk);
+  EXPECT(model.command(cmd_em_insert(family(5), 1, false, 17)).code == kOk);
+  EXPECT(model.command(cmd_lpm_insert(route(false, 1, 40, 0, 7), 18)).code == kUnsupportedMask);
+  r = model.command(cmd_commit(19));
+  EXPECT(r.code == model.choices.failed_commit_code && r.epoch == 1 && !lookup(model, family(5), 1).em_hit);
+  EXPECT(model.em_count() == 1);
+
+  // a key added and deleted inside one transaction, and the log bound
+  EXPECT(model.command(cmd_begin(false, 20)).code == kOk);
+  EXPECT(model.command(cmd_em_insert(family(6), 1, false, 21)).code == kOk);
+  EXPECT(model.command(cmd_em_delete(family(6), 22)).code == kOk);
+  EXPECT(model.command(cmd_em_delete(family(6), 23)).code == kNotFound);
+  int ok = 0, refused = 0;
+  for (int i = 0; i < 300; ++i) {
+    uint8_t code = model.command(cmd_em_insert(member(0x1000 + i, i), i, false, 24)).code;
+    ok += code == kOk;
+    refused += code == kTxnTooLarge;
+  }
+  EXPECT(ok == 255 && refused == 45);
+  r = model.command(cmd_commit(25));
+  EXPECT(r.code == kOk && r.epoch == 2 && model.em_count() == 256);
+}
+
+// pending copies of a transaction are never victims, so a full set of buckets sends the next key to the stash
+void test_txn_placement() {
+  Model model;
+  identity_profiles(model);
+  EXPECT(model.command(cmd_begin(false, 1)).code == kOk);
+  bool ok = true;
+  for (int i = 0; i < 16; ++i) ok = ok && insert(model, family(i), 0x100 + i) == kOk;
+  EXPECT(ok && model.em_count() == 0 && !lookup(model, family(3), 0).em_hit);
+  EXPECT(insert(model, family(16), 0x116) == kOk);
+  // family(2) was added by this transaction, so its delete frees the slot that family(17) then takes
+  EXPECT(erase(model, family(2)) == kOk && insert(model, family(17), 0x117) == kOk);
+  EXPECT(insert(model, family(5), 0x999) == kOk);
+  Receipt r = model.command(cmd_commit(2));
+  EXPECT(r.code == kOk && r.epoch == 1 && model.em_count() == 17);
+  EXPECT(model.locate(family(16)).stash && !model.locate(family(17)).stash && !model.locate(family(2)).found);
+  EXPECT(model.locate(family(5)).result == 0x999 && lookup(model, family(5), 1).em_result == 0x999);
+  EXPECT(!lookup(model, family(5), 0).em_hit);
+
+  // an abort leaves the committed entries where they were
+  EXPECT(model.command(cmd_begin(true, 3)).code == kOk);
+  EXPECT(erase(model, family(0)) == kOk && insert(model, family(18), 1) == kOk && insert(model, family(1), 7) == kOk);
+  EXPECT(model.command(cmd_abort(4)).code == kOk && model.epoch() == 1 && model.em_count() == 17);
+  EXPECT(model.locate(family(0)).result == 0x100 && model.locate(family(1)).result == 0x101 &&
+         !model.locate(family(18)).found);
+}
+
+void test_merge() {
+  Profile p;
+  p.em_enable = p.lpm_enable = p.acl_enable = true;
+  Record r;
+  r.em_hit = true;
+  r.em_result = 0xABCDEF;
+  r.lpm_hit = true;
+  r.lpm_source = kLpmL1Default;
+  r.lpm_nexthop = 0x33;
+  merge(p, r);
+  EXPECT(r.fwd_source == kFwdL1Default && r.fwd_result == 0x33 && r.decision == kForward);
+  p.res_em_first = true;
+  merge(p, r);
+  EXPECT(r.fwd_source == kFwdEm && r.fwd_result == 0xABCDEF);
+  r.em_hit = false;
+  merge(p, r);
+  EXPECT(r.fwd_source == kFwdNone && r.decision == kDrop);
+  p.res_em_fallback = true;
+  merge(p, r);
+  EXPECT(r.fwd_source == kFwdL1Default);
+  p.em_enable = false;
+  p.res_em_fallback = false;
+  merge(p, r);
+  EXPECT(r.fwd_source == kFwdL1Default);
+  r.acl_hit = true;
+  r.acl_action = acl_action(kTrapCpu, true, 9, 0x77);
+  merge(p, r);
+  EXPECT(r.decision == kTrap && r.copy_cpu && r.class_value == 9 && r.fwd_source == kFwdL1Default);
+  r.acl_action = acl_action(kRedirect, false, 0, 0x77);
+  r.lpm_hit = false;
+  merge(p, r);
+  EXPECT(r.decision == kForward && r.fwd_source == kFwdAclRedirect && r.fwd_result == 0x77);
+  r.acl_action = acl_action(kPermit, false, 0, 0x77);
+  merge(p, r);
+  EXPECT(r.decision == kDrop && r.fwd_source == kFwdNone);
+  r.init_miss = true;
+  r.lpm_hit = true;
+  merge(p, r);
+  EXPECT(r.decision == kDrop && r.fwd_source == kFwdNone && r.fwd_result == 0 && !r.copy_cpu);
 }
 
 void test_epochs() {
@@ -800,6 +1169,7 @@ void test_failed_chain() {
   before.em_hit = true;
   before.em_err = false;
   before.em_result = 0x101;
+  merge(model.profile(1), before);
   EXPECT(model.check(pv_of(family(1)), 1, false, before).empty());
   Record nine = lookup(model, family(9), epoch);
   EXPECT(nine.em_hit && nine.em_err && nine.em_result == 0x109);
@@ -890,6 +1260,11 @@ int main() {
   test_epochs();
   test_injection();
   test_rehash();
+  test_lpm();
+  test_acl();
+  test_txn();
+  test_txn_placement();
+  test_merge();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

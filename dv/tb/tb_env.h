@@ -121,8 +121,8 @@ class Env {
     if (!complaint.empty()) throw TestFail(complaint);
     complaint = axi.observe(top, now);
     if (!complaint.empty()) throw TestFail(complaint);
-    uint32_t words[5];
-    for (int w = 0; w < 5; ++w) words[w] = top->res_record[w];
+    uint32_t words[6];
+    for (int w = 0; w < 6; ++w) words[w] = top->res_record[w];
     sb.result_cycle(top->res_valid, top->res_tag, words, now);
     Lookup lookup;
     uint16_t tag = 0;

@@ -279,9 +279,15 @@ class Scoreboard {
 
   enum class Era { kOld, kNew, kEither };
 
+  bool deferred_waiting() const {
+    for (const auto& e : expected_)
+      if (e.deferred) return true;
+    return false;
+  }
+
   void apply(const CommandPtr& command) {
-    // once a rehash has started, the model takes each command's outcome from its receipt
-    if (model_.loose()) {
+    // outcomes that depend on placement or on earlier deferred commands are taken with the receipt
+    if (model_.loose() || deferred_waiting() || model_.needs_receipt(command->beats)) {
       command->answered = true;
       expected_.push_back({kc::Receipt{}, command, true});
       ++open_commits_;
@@ -308,9 +314,7 @@ class Scoreboard {
     const CommandPtr command = in_progress ? in_progress() : nullptr;
     if (!command || command->answered) return;
     const uint64_t head = command->beats[0];
-    const uint8_t opcode = static_cast<uint8_t>(head >> 56);
-    size_t known = 1;
-    if (opcode == op::kEmInsert || opcode == op::kEmDelete) known = ((head >> 48) & 1) ? 4 : 3;
+    const size_t known = std::max<size_t>(1, kc::command_beats(head));
     if (command->beats.size() < known || command->accepted < known) return;
     apply(command);
     if (!expected_.back().deferred && expected_.back().want.code != rc::kBadCommand)
@@ -324,6 +328,8 @@ class Scoreboard {
       throw TestFail(std::string("model rejected a command: ") + error.what());
     }
     e.deferred = false;
+    const auto& moved = model_.last_trace().moved;
+    if (!moved.empty()) moves_.push_back({e.command, moved, kNever});
     --open_commits_;
     epoch_sent_ = static_cast<uint16_t>(model_.epoch() + open_commits_);
     if (e.want.code == rc::kOk) ++tally_.ok_sent;

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "tb_keys.h"
+#include "tb_tables.h"
 
 namespace tb {
 namespace {
@@ -940,12 +941,29 @@ void malformed(Env& env) {
   for (uint8_t opcode : {0x00, 0x04, 0x0f, 0x12, 0x13, 0x22, 0x50, 0x7f, 0x80, 0xff})
     cases.push_back({format("opcode 0x%02x", opcode), {header(opcode, 0, cookie(), env.rng.u32())}});
   cases.push_back({"opcode 0x12 with key beats", {header(0x12, 0, cookie(), 0), env.rng.u64(), 0x42}});
-  for (uint8_t opcode : {op::kBegin, op::kCommit, op::kAbort, op::kSetSplit, op::kAudit, op::kAclGroup})
-    cases.push_back({format("unbuilt opcode 0x%02x", opcode), {header(opcode, 0, cookie(), 0)}});
-  cases.push_back({"LPM_INSERT", {header(op::kLpmInsert, 0, cookie(), (24u << 16) | 7), 5, 0x0a000000}});
-  cases.push_back({"LPM_DELETE", {header(op::kLpmDelete, 1, cookie(), 64u << 16), 3, env.rng.u64()}});
-  cases.push_back({"ACL_INSERT", {header(op::kAclInsert, 0, cookie(), 0), env.rng.u64(), env.rng.u64()}});
-  cases.push_back({"ACL_DELETE", {header(op::kAclDelete, 0, cookie(), 0), env.rng.u64()}});
+  cases.push_back({"unbuilt opcode AUDIT", {header(op::kAudit, 0, cookie(), 0)}});
+  cases.push_back({"COMMIT with no transaction", {header(op::kCommit, 0, cookie(), 0)}});
+  cases.push_back({"ABORT with no transaction", {header(op::kAbort, 0, cookie(), 0)}});
+  cases.push_back({"BEGIN with two beats", {header(op::kBegin, 1, cookie(), 0), 0}});
+  cases.push_back({"SET_SPLIT with two beats", {header(op::kSetSplit, 0, cookie(), 100), 0}});
+  cases.push_back({"ACL_GROUP cut to one beat", {header(op::kAclGroup, 0, cookie(), 1)}});
+  cases.push_back({"LPM_INSERT cut to two beats", {header(op::kLpmInsert, 0, cookie(), (24u << 16) | 7), 5}});
+  cases.push_back({"LPM_DELETE with four beats", {header(op::kLpmDelete, 1, cookie(), 64u << 16), 3, 7, 9}});
+  cases.push_back({"ACL_INSERT cut to three beats", {header(op::kAclInsert, 0, cookie(), 0), 1, env.rng.u64()}});
+  {
+    kc::AclRule rule;
+    rule.wide = true;
+    rule.mask[0] = 0xff;
+    auto wide = kc::cmd_acl_delete(rule, cookie());
+    cases.push_back({"wide ACL_DELETE cut to eight beats", std::vector<uint64_t>(wide.begin(), wide.begin() + 8)});
+    rule.wide = false;
+    auto narrow = kc::cmd_acl_insert(rule, cookie());
+    narrow[1] |= 1ull << 24;
+    cases.push_back({"ACL_INSERT action padding", narrow});
+    narrow = kc::cmd_acl_insert(rule, cookie());
+    narrow[4] |= 1ull << 32;
+    cases.push_back({"ACL_INSERT value padding", narrow});
+  }
 
   // short commands
   for (int wide = 0; wide < 2; ++wide) {
@@ -1708,9 +1726,850 @@ void rehash_traffic(Env& env) {
   expect(env.sb.stats().em_misses > 2000, "too few lookups missed");
 }
 
+// profile slots of the table tests
+constexpr int kLpm4 = 8;
+constexpr int kLpm6 = 9;
+constexpr int kAclNarrow = 10;
+constexpr int kAclWide = 11;
+// em, lpm and acl together: {em first, em fallback} as bits 1 and 0 of the slot offset
+constexpr int kMerge = 12;
+constexpr int kMergeWide = 16;
+constexpr int kMergeNoEm = 18;
+constexpr int kLpm4Vrf = 19;
+
+// a flow is one parse vector that the tests aim em keys, routes and acl rules at
+struct Flow {
+  kc::Pv pv;
+  uint16_t vrf = 0;
+  uint64_t v4 = 0, v6 = 0;
+};
+
+struct TableTraffic {
+  std::vector<kc::Route> routes;
+  std::vector<uint16_t> vrfs{0};
+  std::vector<AclProbe> probes;
+  std::vector<Flow> flows;
+  std::vector<int> flow_profiles{kMerge, kMerge + 1, kMerge + 2, kMerge + 3, kMergeWide, kMergeWide + 1, kMergeNoEm};
+  double route_share = 1.0, probe_share = 0.0, flow_share = 0.0, random_share = 0.1;
+};
+
+struct ResultCounts {
+  uint64_t lpm_hit = 0, lpm_miss = 0, lpm_default = 0, acl_hit = 0, acl_miss = 0, acl_overflow = 0, em_hit = 0,
+           em_err = 0, copy = 0;
+  std::array<uint64_t, 4> decision{};
+  std::array<uint64_t, 8> fwd{};
+};
+
+std::array<kc::RangeCfg, 16> ranges_of(Env& env) {
+  std::array<kc::RangeCfg, 16> r;
+  for (int n = 0; n < 16; ++n) r[n] = env.sb.range(n);
+  return r;
+}
+
+kc::Bits probe_key(Env& env, const kc::Pv& pv, bool wide) {
+  const kc::Profile& p = env.sb.profile(wide ? kAclWide : kAclNarrow);
+  return kc::acl_key_bits(kc::acl_key(p, pv, kc::range_hits(ranges_of(env), p, pv)));
+}
+
+kc::Pv random_pv(Rng& rng) {
+  kc::Pv pv;
+  for (auto& b : pv.bytes) b = rng.u8();
+  return pv;
+}
+
+PvDriver::Source table_source(Env& env, std::shared_ptr<TableTraffic> t) {
+  return [&env, t](Rng& rng, Lookup& out) {
+    out.pv = random_pv(rng);
+    const double total = t->route_share + t->probe_share + t->flow_share;
+    double pick = rng.chance(t->random_share) ? -1.0 : total * (rng.u32() / 4294967296.0);
+    if (pick >= 0 && pick < t->route_share && !t->routes.empty()) {
+      const kc::Route& r = t->routes[rng.range(0, t->routes.size() - 1)];
+      put_route_bytes(out.pv, r.vrf, address_in(r, rng), r.ipv6);
+      out.profile = static_cast<uint8_t>(r.ipv6 ? kLpm6 : (rng.chance(0.3) ? kAclNarrow : kLpm4));
+      if (r.ipv6 && rng.chance(0.3)) out.profile = kAclWide;
+      return true;
+    }
+    pick -= t->route_share;
+    if (pick >= 0 && pick < t->probe_share && !t->probes.empty()) {
+      const AclProbe& probe = t->probes[rng.range(0, t->probes.size() - 1)];
+      out.pv = probe.pv;
+      out.profile = static_cast<uint8_t>(probe.wide ? kAclWide : kAclNarrow);
+      return true;
+    }
+    if (pick >= t->probe_share && !t->flows.empty()) {
+      out.pv = t->flows[rng.range(0, t->flows.size() - 1)].pv;
+      out.profile = static_cast<uint8_t>(t->flow_profiles[rng.range(0, t->flow_profiles.size() - 1)]);
+      return true;
+    }
+    const uint16_t vrf = t->vrfs[rng.range(0, t->vrfs.size() - 1)];
+    const bool ipv6 = rng.chance(0.4);
+    put_route_bytes(out.pv, vrf, rng.u64(), ipv6);
+    static const int any[] = {kLpm4, kLpm6, kAclNarrow, kAclWide, kMerge, kMerge + 3, kMergeWide, kMergeNoEm, kLpm4Vrf};
+    out.profile = static_cast<uint8_t>(rng.chance(0.8) ? (ipv6 ? kLpm6 : kLpm4) : rng.pick(any, 9));
+    return true;
+  };
+}
+
+// the table profiles and range checkers, with lookups running before any command
+std::shared_ptr<TableTraffic> table_setup(Env& env, ResultCounts& counts, double load = 1.0) {
+  env.write_profile(kNarrow, em_profile(false, 0));
+  env.write_profile(kLpm4, table_profile(false, false, true, false, false, false));
+  env.write_profile(kLpm6, table_profile(false, false, true, true, false, false));
+  env.write_profile(kAclNarrow, table_profile(false, false, true, false, true, false));
+  env.write_profile(kAclWide, table_profile(false, false, true, true, true, true));
+  for (int flags = 0; flags < 4; ++flags) {
+    kc::Profile p = table_profile(true, false, true, false, true, false);
+    p.res_em_first = flags & 2;
+    p.res_em_fallback = flags & 1;
+    env.write_profile(kMerge + flags, p);
+  }
+  for (int flags = 0; flags < 2; ++flags) {
+    kc::Profile p = table_profile(true, false, true, true, true, true);
+    p.res_em_first = flags;
+    p.res_em_fallback = !flags;
+    env.write_profile(kMergeWide + flags, p);
+  }
+  env.write_profile(kMergeNoEm, table_profile(false, false, true, false, true, false));
+  kc::Profile vrf_or = table_profile(false, false, true, false, false, false);
+  vrf_or.lpm_vrf = 0x800;
+  env.write_profile(kLpm4Vrf, vrf_or);
+  for (int n = 0; n < 16; ++n) env.write_range(n, table_range(n, env.rng));
+
+  // ipv6 buckets need rows above the split, which is at the top after reset
+  auto split = env.send(kc::cmd_set_split(3072, env.next_cookie()));
+  env.wait_commands();
+  expect(env.receipt_of(split).got.code == rc::kOk, "SET_SPLIT on empty tables was refused");
+
+  env.sb.on_result = [&counts](const InFlight&, const kc::Record& r) {
+    if (r.init_miss) return;
+    if (r.lpm_valid) ++(r.lpm_hit ? counts.lpm_hit : counts.lpm_miss);
+    if (r.lpm_source == kc::kLpmVrfDefault) ++counts.lpm_default;
+    if (r.acl_valid) ++(r.acl_hit ? counts.acl_hit : counts.acl_miss);
+    if (r.acl_overflow) ++counts.acl_overflow;
+    if (r.em_hit) ++counts.em_hit;
+    if (r.em_err) ++counts.em_err;
+    if (r.copy_cpu) ++counts.copy;
+    ++counts.decision[r.decision & 3];
+    ++counts.fwd[r.fwd_source & 7];
+  };
+  auto t = std::make_shared<TableTraffic>();
+  env.lookups(table_source(env, t), load);
+  env.run(64);
+  return t;
+}
+
+void expect_quiet_tables(Env& env) {
+  const auto& u = env.model.unpredicted();
+  expect(u.lpm_table_full == 0 && u.txn_too_large == 0 && u.split_full == 0,
+         format("refusals for room in a small table: lpm TABLE_FULL %llu, TXN_TOO_LARGE %llu, SET_SPLIT TABLE_FULL "
+                "%llu",
+                (unsigned long long)u.lpm_table_full, (unsigned long long)u.txn_too_large,
+                (unsigned long long)u.split_full));
+}
+
+CommandPtr lpm_insert(Env& env, const kc::Route& r) { return env.send(kc::cmd_lpm_insert(r, env.next_cookie())); }
+CommandPtr lpm_delete(Env& env, const kc::Route& r) { return env.send(kc::cmd_lpm_delete(r, env.next_cookie())); }
+CommandPtr acl_insert(Env& env, const kc::AclRule& r) { return env.send(kc::cmd_acl_insert(r, env.next_cookie())); }
+CommandPtr acl_delete(Env& env, const kc::AclRule& r) { return env.send(kc::cmd_acl_delete(r, env.next_cookie())); }
+
+kc::Route make_route(bool ipv6, uint16_t vrf, int length, uint64_t address, uint16_t nexthop) {
+  kc::Route r;
+  r.ipv6 = ipv6;
+  r.vrf = vrf;
+  r.length = length;
+  r.address = kc::prefix_of(address, length, ipv6);
+  r.nexthop = nexthop;
+  return r;
+}
+
+void lpm_basic(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  const uint16_t a = 7, b = 0xabc, c = 0;
+  t->vrfs = {a, b, c, 0x800 | a, 0x123};
+  std::vector<kc::Route> routes = {
+      make_route(false, a, 0, 0, 0x100),
+      make_route(false, a, 8, 0x0a000000, 0x108),
+      make_route(false, a, 16, 0x0a010000, 0x116),
+      make_route(false, a, 24, 0x0a010200, 0x124),
+      make_route(false, a, 32, 0x0a010203, 0x132),
+      make_route(false, a, 32, 0x0a010204, 0x133),
+      make_route(false, a, 32, 0xffffffff, 0x134),
+      make_route(true, a, 0, 0, 0x200),
+      make_route(true, a, 32, 0x20010db800000000ull, 0x232),
+      make_route(true, a, 48, 0x20010db800010000ull, 0x248),
+      make_route(true, a, 64, 0x20010db800010002ull, 0x264),
+      make_route(true, a, 64, 0x20010db800010003ull, 0x265),
+      make_route(true, a, 64, 0, 0x266),
+      make_route(false, b, 32, 0x0a010203, 0x332),
+      make_route(true, b, 64, 0x20010db800010002ull, 0x364),
+      make_route(false, c, 0, 0, 0x400),
+      make_route(false, 0x800 | a, 24, 0x0a010200, 0x524),
+  };
+  t->routes = routes;
+  for (const auto& r : routes) lpm_insert(env, r);
+  env.wait_commands();
+  env.run(1500);
+
+  // next-hop changes, the default included, and deletes that fall back to shorter routes
+  routes[0].nexthop = 0x101;
+  lpm_insert(env, routes[0]);
+  lpm_delete(env, routes[2]);
+  lpm_delete(env, routes[7]);
+  lpm_insert(env, make_route(false, b, 0, 0, 0x300));
+  routes[4].nexthop = 0x1ff;
+  lpm_insert(env, routes[4]);
+  env.wait_commands();
+  env.run(400);
+
+  // refusals that the model predicts
+  lpm_delete(env, routes[2]);
+  lpm_delete(env, make_route(false, a, 31, 0x0a010202, 0));
+  lpm_insert(env, make_route(false, a, 33, 0x0a010203, 1));
+  lpm_insert(env, make_route(true, a, 65, 0, 1));
+  lpm_insert(env, make_route(false, a, 127, 0, 1));
+  lpm_insert(env, routes[5]);
+  env.wait_commands();
+  env.run(200);
+
+  // the defaults go and come back, back to back with lookups of them
+  for (int round = 0; round < 4; ++round) {
+    lpm_delete(env, routes[0]);
+    lpm_delete(env, make_route(false, b, 0, 0, 0));
+    routes[0].nexthop = static_cast<uint16_t>(0x600 + round);
+    lpm_insert(env, routes[0]);
+    lpm_insert(env, make_route(false, b, 0, 0, static_cast<uint16_t>(0x700 + round)));
+    lpm_insert(env, routes[2]);
+    lpm_delete(env, routes[2]);
+  }
+  env.wait_commands();
+  env.run(400);
+
+  expect_quiet_tables(env);
+  expect(count_code(env, rc::kNotFound) >= 2 && count_code(env, rc::kUnsupportedMask) >= 3,
+         "NOT_FOUND and UNSUPPORTED_MASK receipts missing");
+  expect(counts.lpm_hit > 2000 && counts.lpm_miss > 50 && counts.lpm_default > 150,
+         format("lookups did not spread: %llu hits, %llu misses, %llu default hits", (unsigned long long)counts.lpm_hit,
+                (unsigned long long)counts.lpm_miss, (unsigned long long)counts.lpm_default));
+}
+
+// random insert, modify and delete mixes of nested routes over many vrfs
+void lpm_random(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  env.cmd.set_timing(0.4, 6, 0.2, 3);
+  env.sink.set_ready(0.7);
+  RouteGen gen;
+  gen.vrfs = {0, 1, 2, 0xfff};
+  while (gen.vrfs.size() < 48) gen.vrfs.push_back(static_cast<uint16_t>(env.rng.range(3, 0xffe)));
+  t->vrfs = gen.vrfs;
+  gen.default_share = 0.06;
+  gen.nest_share = 0.3;
+
+  std::vector<kc::Route> present;
+  for (int n = 0; n < 1500; ++n) {
+    const int choice = env.rng.range(0, 99);
+    if ((choice < 55 && present.size() < 300) || present.size() < 20) {
+      kc::Route r = gen.make(env.rng, present);
+      auto same = std::find_if(present.begin(), present.end(), [&](const kc::Route& o) { return same_route(o, r); });
+      if (same == present.end()) present.push_back(r);
+      t->routes.push_back(r);
+      lpm_insert(env, r);
+    } else if (choice < 70) {
+      kc::Route& r = present[env.rng.range(0, present.size() - 1)];
+      r.nexthop = static_cast<uint16_t>(env.rng.u32());
+      lpm_insert(env, r);
+    } else if (choice < 95) {
+      const size_t i = env.rng.range(0, present.size() - 1);
+      lpm_delete(env, present[i]);
+      present.erase(present.begin() + i);
+    } else {
+      lpm_delete(env, gen.make(env.rng, t->routes));
+    }
+    if (t->routes.size() > 600) t->routes.erase(t->routes.begin(), t->routes.begin() + 100);
+    if (env.rng.chance(0.05)) env.run(env.rng.range(1, 200));
+    throttle(env, env.rng.range(1, 24));
+  }
+  env.wait_commands();
+  env.run(300);
+  expect_quiet_tables(env);
+  expect(count_code(env, rc::kOk) > 1000, "too few route commands succeeded");
+  expect(counts.lpm_hit > 20000 && counts.lpm_default > 200, "too few lookups hit routes or defaults");
+}
+
+// routes crowd into one region while lookups hit it in every cycle, so its buckets split under traffic
+void lpm_split_traffic(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  env.cmd.set_timing(0.0, 1, 0.0, 1);
+  env.sink.set_ready(1.0);
+  const uint16_t vrf = 3;
+  t->vrfs = {vrf};
+  t->random_share = 0.02;
+  const kc::Route v4_region = make_route(false, vrf, 16, 0x0a010000, 0x10);
+  const kc::Route v6_region = make_route(true, vrf, 48, 0x20010db800010000ull, 0x20);
+  t->routes = {v4_region, v6_region};
+  lpm_insert(env, v4_region);
+  lpm_insert(env, v6_region);
+  lpm_insert(env, make_route(false, vrf, 0, 0, 0x30));
+
+  std::vector<kc::Route> inside;
+  for (int n = 0; n < 900; ++n) {
+    const bool ipv6 = n % 3 == 2;
+    const kc::Route& region = ipv6 ? v6_region : v4_region;
+    const int length = ipv6 ? env.rng.range(49, 64) : env.rng.range(17, 32);
+    kc::Route r = make_route(ipv6, vrf, length, address_in(region, env.rng), static_cast<uint16_t>(env.rng.u32()));
+    if (!inside.empty() && env.rng.chance(0.3)) {
+      const kc::Route& parent = inside[env.rng.range(0, inside.size() - 1)];
+      const int width = parent.ipv6 ? 64 : 32;
+      if (parent.length < width) r = make_route(parent.ipv6, vrf, env.rng.range(parent.length + 1, width),
+                                                address_in(parent, env.rng), static_cast<uint16_t>(env.rng.u32()));
+    }
+    inside.push_back(r);
+    t->routes.push_back(r);
+    lpm_insert(env, r);
+    throttle(env, 8);
+  }
+  env.wait_commands();
+  env.run(500);
+
+  // and back out, half of them
+  for (size_t i = 0; i < inside.size(); i += 2) {
+    lpm_delete(env, inside[i]);
+    throttle(env, 8);
+  }
+  env.wait_commands();
+  env.run(300);
+  expect_quiet_tables(env);
+  expect(counts.lpm_hit > 20000, "too few lookups hit the region");
+}
+
+// the ipv4/ipv6 split moves both ways under traffic of both families
+void lpm_set_split(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  RouteGen gen;
+  gen.vrfs.clear();
+  for (int v = 0; v < 48; ++v) gen.vrfs.push_back(static_cast<uint16_t>(0x200 + 5 * v));
+  gen.ipv6_share = 0.4;
+  gen.nest_share = 0.2;
+  t->vrfs = gen.vrfs;
+  std::vector<kc::Route> present;
+  auto add = [&](int n) {
+    for (int i = 0; i < n; ++i) {
+      kc::Route r = gen.make(env.rng, present);
+      present.push_back(r);
+      t->routes.push_back(r);
+      lpm_insert(env, r);
+      throttle(env, 16);
+    }
+  };
+  add(300);
+  env.wait_commands();
+  std::vector<CommandPtr> splits;
+  for (int row : {1024, 5500, 6144, 4000, 2500, 3000}) {
+    splits.push_back(env.send(kc::cmd_set_split(row, env.next_cookie())));
+    add(30);
+    for (int i = 0; i < 15 && !present.empty(); ++i) {
+      const size_t k = env.rng.range(0, present.size() - 1);
+      lpm_delete(env, present[k]);
+      present.erase(present.begin() + k);
+    }
+    env.wait_commands();
+    env.run(300);
+  }
+  expect_quiet_tables(env);
+  for (const auto& s : splits) expect(env.receipt_of(s).got.code == rc::kOk, "a SET_SPLIT was refused");
+  expect(env.model.split() == 3000, "the model did not follow the split");
+  expect(counts.lpm_hit > 10000, "too few lookups hit routes");
+}
+
+// groups of one width each, cut from the 32 banks in equal runs
+std::vector<kc::AclGroupCfg> make_groups(Env& env, int count, bool first_wide) {
+  std::vector<kc::AclGroupCfg> groups;
+  const int banks = 32 / count;
+  for (int g = 0; g < count; ++g) {
+    kc::AclGroupCfg cfg;
+    cfg.group = g;
+    cfg.wide = (g % 2 == 1) != first_wide;
+    cfg.mask = random_acl_mask(env.rng, cfg.wide, env.rng.range(3, 10), g % 3 == 0);
+    cfg.bank_mask = static_cast<uint32_t>(((1ull << banks) - 1) << (banks * g));
+    cfg.seed = env.rng.u32();
+    groups.push_back(cfg);
+  }
+  return groups;
+}
+
+void send_groups(Env& env, const std::vector<kc::AclGroupCfg>& groups) {
+  for (const auto& g : groups) {
+    auto command = env.send(kc::cmd_acl_group(g, env.next_cookie()));
+    (void)command;
+  }
+  env.wait_commands();
+  for (auto it = env.sb.receipts().rbegin(); it != env.sb.receipts().rend() && it->got.opcode == op::kAclGroup; ++it)
+    expect(it->got.code == rc::kOk, "ACL_GROUP on an empty table was refused");
+}
+
+void acl_groups(Env& env) {
+  uint64_t ties = 0, overflow_rules = 0, hits = 0;
+  for (int count : {1, 2, 4, 8, 16}) {
+    env.start();
+    ResultCounts counts;
+    auto t = table_setup(env, counts);
+    t->route_share = 0.0;
+    t->probe_share = 1.0;
+    const auto groups = make_groups(env, count, count == 2 || count == 8);
+    send_groups(env, groups);
+
+    // rules per probe in its group, equal priorities among them, and overflow rules on top or below
+    uint16_t next_id = static_cast<uint16_t>(env.rng.range(1, 1000));
+    std::vector<kc::AclRule> rules;
+    for (const auto& g : groups) {
+      for (int n = 0; n < 24; ++n) {
+        AclProbe probe{random_pv(env.rng), g.wide};
+        t->probes.push_back(probe);
+        const kc::Bits key = probe_key(env, probe.pv, g.wide);
+        const int in_bank = env.rng.range(1, 3);
+        const uint16_t priority = static_cast<uint16_t>(env.rng.range(1, 4) * 100);
+        for (int k = 0; k < in_bank; ++k) {
+          next_id = static_cast<uint16_t>(next_id + env.rng.range(1, 5));
+          rules.push_back(rule_for(key, g.mask, g.wide, priority, next_id, random_action(env.rng)));
+        }
+        if (in_bank > 1) ++ties;
+        if (env.rng.chance(0.25)) {
+          const kc::Bits mask = random_acl_mask(env.rng, g.wide, env.rng.range(1, 6), env.rng.chance(0.5));
+          next_id = static_cast<uint16_t>(next_id + 1);
+          const uint16_t around = static_cast<uint16_t>(priority + (env.rng.chance(0.5) ? 50 : -50));
+          rules.push_back(rule_for(key, mask, g.wide, env.rng.chance(0.2) ? priority : around, next_id,
+                                   random_action(env.rng)));
+          ++overflow_rules;
+        }
+        // a near miss
+        AclProbe other = probe;
+        other.pv.bytes[env.rng.range(kAclFirstByte, kAclFirstByte + (g.wide ? 37 : 17))] ^= 1;
+        t->probes.push_back(other);
+      }
+    }
+    for (size_t i = rules.size(); i > 1; --i) std::swap(rules[i - 1], rules[env.rng.range(0, i - 1)]);
+    for (const auto& r : rules) {
+      acl_insert(env, r);
+      throttle(env, 16);
+    }
+    env.wait_commands();
+    env.run(1500);
+    for (size_t i = 0; i < rules.size(); i += 3) {
+      acl_delete(env, rules[i]);
+      throttle(env, 16);
+    }
+    env.wait_commands();
+    env.run(800);
+    expect_quiet_tables(env);
+    hits += counts.acl_hit;
+    expect(counts.acl_hit > 500 && counts.acl_miss > 50,
+           format("%d groups: %llu acl hits and %llu misses", count, (unsigned long long)counts.acl_hit,
+                  (unsigned long long)counts.acl_miss));
+    env.sb.on_result = nullptr;
+  }
+  expect(ties > 20 && overflow_rules > 20, "too few ties or overflow rules were built");
+  (void)hits;
+}
+
+void acl_random(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  t->route_share = 0.1;
+  t->probe_share = 0.9;
+  env.cmd.set_timing(0.3, 6, 0.2, 3);
+  env.sink.set_ready(0.7);
+  const auto groups = make_groups(env, 4, false);
+  send_groups(env, groups);
+  std::vector<kc::AclRule> present;
+  uint16_t next_id = 1;
+  int moves = 0;
+  for (int n = 0; n < 900; ++n) {
+    const int choice = env.rng.range(0, 99);
+    if (choice < 50 || present.size() < 10) {
+      const auto& g = groups[env.rng.range(0, groups.size() - 1)];
+      AclProbe probe{random_pv(env.rng), g.wide};
+      if (!t->probes.empty() && env.rng.chance(0.3)) {
+        probe = t->probes[env.rng.range(0, t->probes.size() - 1)];
+        probe.wide = g.wide;
+      }
+      t->probes.push_back(probe);
+      const kc::Bits mask =
+          env.rng.chance(0.85) ? g.mask : random_acl_mask(env.rng, g.wide, env.rng.range(1, 5), env.rng.chance(0.5));
+      present.push_back(rule_for(probe_key(env, probe.pv, g.wide), mask, g.wide,
+                                 static_cast<uint16_t>(env.rng.range(0, 7) * 16), next_id++, random_action(env.rng)));
+      acl_insert(env, present.back());
+    } else if (choice < 65) {
+      kc::AclRule& r = present[env.rng.range(0, present.size() - 1)];
+      r.action = random_action(env.rng);
+      acl_insert(env, r);
+    } else if (choice < 75) {
+      // the rule leaves one epoch and comes back with another priority in the next
+      kc::AclRule& r = present[env.rng.range(0, present.size() - 1)];
+      acl_delete(env, r);
+      r.priority = static_cast<uint16_t>(r.priority + 8);
+      acl_insert(env, r);
+      ++moves;
+    } else if (choice < 97) {
+      const size_t i = env.rng.range(0, present.size() - 1);
+      acl_delete(env, present[i]);
+      present.erase(present.begin() + i);
+    } else {
+      kc::AclRule r = present[env.rng.range(0, present.size() - 1)];
+      r.rule_id = next_id++;
+      acl_delete(env, r);
+    }
+    if (t->probes.size() > 400) t->probes.erase(t->probes.begin(), t->probes.begin() + 50);
+    throttle(env, env.rng.range(1, 16));
+  }
+  env.wait_commands();
+  env.run(400);
+  expect_quiet_tables(env);
+  expect(moves > 50 && count_code(env, rc::kNotFound) > 5, "too few moves or absent deletes");
+  expect(counts.acl_hit > 10000, "too few lookups hit rules");
+}
+
+// flows that carry an em key, an address and an acl key in one parse vector
+std::vector<Flow> make_flows(Env& env, int count, const std::vector<uint16_t>& vrfs) {
+  std::vector<Flow> flows;
+  for (int i = 0; i < count; ++i) {
+    Flow f;
+    f.pv = random_pv(env.rng);
+    f.vrf = vrfs[env.rng.range(0, vrfs.size() - 1)];
+    f.v4 = env.rng.u32();
+    f.v6 = env.rng.u64();
+    // the v6 address starts with the v4 one, so both families come from one vector
+    f.v6 = (f.v4 << 32) | (f.v6 & 0xffffffffull);
+    put_route_bytes(f.pv, f.vrf, f.v6, true);
+    flows.push_back(f);
+  }
+  return flows;
+}
+
+kc::EmKey flow_key(Env& env, const Flow& f) { return key_from_pv(env.sb.profile(kMerge), f.pv); }
+
+struct FlowCommands {
+  std::vector<kc::Route> routes;
+  std::vector<kc::AclRule> rules;
+  std::vector<kc::EmKey> keys;
+  uint16_t next_id = 1;
+};
+
+// one random change aimed at a flow: em, lpm or acl, insert, modify or delete
+std::vector<uint64_t> flow_change(Env& env, const Flow& f, FlowCommands& state,
+                                  const std::vector<kc::AclGroupCfg>& groups) {
+  const int table = env.rng.range(0, 2);
+  const uint16_t cookie = env.next_cookie();
+  if (table == 0) {
+    const kc::EmKey key = flow_key(env, f);
+    if (env.rng.chance(0.3)) return kc::cmd_em_delete(key, cookie);
+    state.keys.push_back(key);
+    return kc::cmd_em_insert(key, env.rng.u32() & 0xffffff, env.rng.chance(0.2), cookie);
+  }
+  if (table == 1) {
+    const bool ipv6 = env.rng.chance(0.4);
+    static const int lengths4[] = {0, 8, 16, 24, 32};
+    static const int lengths6[] = {0, 16, 32, 48, 64};
+    const int length = ipv6 ? env.rng.pick(lengths6, 5) : env.rng.pick(lengths4, 5);
+    kc::Route r = make_route(ipv6, f.vrf, length, ipv6 ? f.v6 : f.v4, static_cast<uint16_t>(env.rng.u32()));
+    state.routes.push_back(r);
+    if (env.rng.chance(0.3)) return kc::cmd_lpm_delete(r, cookie);
+    return kc::cmd_lpm_insert(r, cookie);
+  }
+  const auto& g = groups[env.rng.range(0, groups.size() - 1)];
+  if (!state.rules.empty() && env.rng.chance(0.3)) {
+    const kc::AclRule r = state.rules[env.rng.range(0, state.rules.size() - 1)];
+    return kc::cmd_acl_delete(r, cookie);
+  }
+  kc::AclRule r = rule_for(probe_key(env, f.pv, g.wide), g.mask, g.wide, static_cast<uint16_t>(env.rng.range(1, 9)),
+                           state.next_id++, random_action(env.rng));
+  state.rules.push_back(r);
+  return kc::cmd_acl_insert(r, cookie);
+}
+
+void txn_multi(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  const auto groups = make_groups(env, 2, false);
+  send_groups(env, groups);
+  t->vrfs.clear();
+  for (uint16_t v = 0; v < 16; ++v) t->vrfs.push_back(static_cast<uint16_t>(0x100 + 3 * v));
+  t->flows = make_flows(env, 48, t->vrfs);
+  t->route_share = 0.0;
+  t->flow_share = 1.0;
+  t->random_share = 0.05;
+  FlowCommands state;
+  std::vector<CommandPtr> commits;
+  for (int txn = 0; txn < 60; ++txn) {
+    env.send(kc::cmd_begin(env.rng.chance(0.5), env.next_cookie()));
+    const int commands = env.rng.range(1, 14);
+    for (int n = 0; n < commands; ++n)
+      env.send(flow_change(env, t->flows[env.rng.range(0, t->flows.size() - 1)], state, groups));
+    // a transaction that only repeats the last change commits nothing more
+    commits.push_back(env.send(kc::cmd_commit(env.next_cookie())));
+    throttle(env, env.rng.range(2, 30));
+    if (env.rng.chance(0.2)) env.run(env.rng.range(1, 100));
+  }
+  env.wait_commands();
+  env.run(300);
+  expect_quiet_tables(env);
+  size_t committed = 0;
+  for (const auto& c : commits) committed += env.receipt_of(c).got.code == rc::kOk;
+  expect(committed > 20, format("only %zu of 60 transactions committed", committed));
+  expect(counts.lpm_hit > 2000 && counts.acl_hit > 2000 && counts.em_hit > 2000,
+         format("lookups did not hit every table: em %llu, lpm %llu, acl %llu", (unsigned long long)counts.em_hit,
+                (unsigned long long)counts.lpm_hit, (unsigned long long)counts.acl_hit));
+}
+
+// keys whose candidate rows differ from every other key's, so that each insert logs one row of its own
+std::vector<kc::EmKey> distinct_row_keys(Env& env, int count) {
+  std::set<int> rows;
+  std::vector<kc::EmKey> keys;
+  while (static_cast<int>(keys.size()) < count) {
+    const kc::EmKey key = random_key(env.rng, false);
+    const auto c = kc::em_candidates(key, env.model.seed_a(), env.model.seed_b());
+    bool clash = false;
+    for (const auto& b : c) clash = clash || rows.count(b.bank * 1024 + b.row);
+    if (clash) continue;
+    for (const auto& b : c) rows.insert(b.bank * 1024 + b.row);
+    keys.push_back(key);
+  }
+  return keys;
+}
+
+void txn_abort(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  const auto groups = make_groups(env, 2, true);
+  send_groups(env, groups);
+  t->vrfs = {9, 10, 11, 12, 13, 14, 15, 16};
+  t->flows = make_flows(env, 16, t->vrfs);
+  t->route_share = 0.0;
+  t->flow_share = 1.0;
+  FlowCommands state;
+  auto changes = [&](int n) {
+    for (int i = 0; i < n; ++i) env.send(flow_change(env, t->flows[env.rng.range(0, t->flows.size() - 1)], state, groups));
+  };
+
+  // committed base
+  env.send(kc::cmd_begin(false, env.next_cookie()));
+  changes(12);
+  env.send(kc::cmd_commit(env.next_cookie()));
+  env.wait_commands();
+  env.run(200);
+
+  // abort, with lookups of every table in flight
+  for (int round = 0; round < 6; ++round) {
+    env.send(kc::cmd_begin(round & 1, env.next_cookie()));
+    changes(env.rng.range(1, 10));
+    env.send(kc::cmd_abort(env.next_cookie()));
+    env.run(env.rng.range(0, 60));
+  }
+  env.wait_commands();
+
+  // all-or-nothing with a failed command aborts at commit; without the flag the rest commits
+  for (int all_or_nothing = 1; all_or_nothing >= 0; --all_or_nothing) {
+    env.send(kc::cmd_begin(all_or_nothing, env.next_cookie()));
+    changes(4);
+    lpm_delete(env, make_route(false, 9, 30, 0xc0a80100, 0));
+    changes(4);
+    env.send(kc::cmd_commit(env.next_cookie()));
+    env.wait_commands();
+    env.run(100);
+  }
+
+  // entries added by the open transaction, rewritten and deleted again before its commit
+  for (int all_or_nothing = 0; all_or_nothing < 2; ++all_or_nothing) {
+    const Flow& f = t->flows[all_or_nothing];
+    const Flow& g = t->flows[2 + all_or_nothing];
+    const kc::EmKey key = flow_key(env, f), other = flow_key(env, g);
+    kc::Route route = make_route(false, f.vrf, 28, f.v4, 0x31);
+    kc::Route gone = make_route(true, g.vrf, 56, g.v6, 0x32);
+    kc::AclRule rule = rule_for(probe_key(env, f.pv, groups[0].wide), groups[0].mask, groups[0].wide, 40, 900,
+                                kc::acl_action(kc::kRedirect, true, 7, 0x4242));
+    env.send(kc::cmd_begin(all_or_nothing, env.next_cookie()));
+    if (env.model.locate(key).found) env.remove(key);
+    env.insert(key, 0x111111);
+    env.insert(key, 0x222222, true);
+    env.insert(other, 0x333333);
+    env.remove(other);
+    lpm_insert(env, route);
+    route.nexthop = 0x41;
+    lpm_insert(env, route);
+    lpm_insert(env, gone);
+    lpm_delete(env, gone);
+    acl_insert(env, rule);
+    rule.priority = 45;
+    rule.action = kc::acl_action(kc::kTrapCpu, false, 3, 0);
+    acl_insert(env, rule);
+    env.send(kc::cmd_commit(env.next_cookie()));
+    env.wait_commands();
+    env.run(150);
+    acl_delete(env, rule);
+    lpm_delete(env, route);
+    env.wait_commands();
+  }
+
+  // transaction commands out of place
+  auto begin = env.send(kc::cmd_begin(false, env.next_cookie()));
+  auto nested = env.send(kc::cmd_begin(true, env.next_cookie()));
+  changes(2);
+  env.send(kc::cmd_commit(env.next_cookie()));
+  auto lone_commit = env.send(kc::cmd_commit(env.next_cookie()));
+  auto lone_abort = env.send(kc::cmd_abort(env.next_cookie()));
+  env.wait_commands();
+  expect(env.receipt_of(begin).got.code == rc::kOk && env.receipt_of(nested).got.code == rc::kBadCommand &&
+             env.receipt_of(lone_commit).got.code == rc::kBadCommand &&
+             env.receipt_of(lone_abort).got.code == rc::kBadCommand,
+         "BEGIN inside a transaction, or COMMIT or ABORT outside one, was not refused");
+
+  // log overflow with em inserts of one row each, then the same all-or-nothing
+  const auto keys = distinct_row_keys(env, 560);
+  t->flows.clear();
+  t->flow_share = 0.0;
+  t->route_share = 0.0;
+  t->random_share = 1.0;
+  env.lookups(
+      [&env, keys](Rng& rng, Lookup& out) {
+        out = lookup_for(kNarrow, env.sb.profile(kNarrow), keys[rng.range(0, keys.size() - 1)], rng);
+        return true;
+      },
+      1.0);
+  const size_t refused_before = count_code(env, rc::kTxnTooLarge);
+  for (int all_or_nothing = 0; all_or_nothing < 2; ++all_or_nothing) {
+    env.send(kc::cmd_begin(all_or_nothing, env.next_cookie()));
+    for (int i = 0; i < 280; ++i) {
+      env.insert(keys[all_or_nothing * 280 + i], env.rng.u32());
+      throttle(env, 40);
+    }
+    env.send(kc::cmd_commit(env.next_cookie()));
+    env.wait_commands();
+    env.run(200);
+  }
+  expect(count_code(env, rc::kTxnTooLarge) - refused_before == 48,
+         format("%zu TXN_TOO_LARGE receipts for two transactions of 280 one-row inserts into a 256-row log",
+                count_code(env, rc::kTxnTooLarge) - refused_before));
+  expect(env.model.em_count() >= 256, "the log-bound transaction did not commit");
+}
+
+// every precedence of the merge: em beside lpm, deny, redirect beside a default, trap, copy, an em error
+void resolve_merge(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  const auto groups = make_groups(env, 2, false);
+  send_groups(env, groups);
+  for (uint16_t v = 11; v < 43; ++v) t->vrfs.push_back(v);
+  t->flows = make_flows(env, 160, t->vrfs);
+  t->route_share = 0.0;
+  t->flow_share = 1.0;
+  t->random_share = 0.05;
+  lpm_insert(env, make_route(false, 11, 0, 0, 0xd0));
+  lpm_insert(env, make_route(true, 11, 0, 0, 0xd6));
+  uint16_t next_id = 1;
+  for (size_t i = 0; i < t->flows.size(); ++i) {
+    const Flow& f = t->flows[i];
+    if (env.rng.chance(0.5)) env.insert(flow_key(env, f), env.rng.u32());
+    const int route = env.rng.range(0, 3);
+    if (route >= 2) {
+      const bool ipv6 = route == 3;
+      lpm_insert(env, make_route(ipv6, f.vrf, ipv6 ? env.rng.range(1, 64) : env.rng.range(1, 32), ipv6 ? f.v6 : f.v4,
+                                 static_cast<uint16_t>(env.rng.u32())));
+    }
+    if (env.rng.chance(0.7)) {
+      const auto& g = groups[env.rng.range(0, 1)];
+      const uint32_t action = kc::acl_action(static_cast<int>(i % 4), env.rng.chance(0.4), env.rng.range(0, 31),
+                                             static_cast<uint16_t>(env.rng.u32()));
+      acl_insert(env, rule_for(probe_key(env, f.pv, g.wide), g.mask, g.wide, 5, next_id++, action));
+    }
+    throttle(env, 16);
+  }
+  env.wait_commands();
+  env.run(2000);
+
+  // an uncorrectable em slot under a flow that also has a route and a rule
+  const Flow& hurt = t->flows[0];
+  lpm_insert(env, make_route(false, hurt.vrf, 32, hurt.v4, 0xee));
+  lpm_insert(env, make_route(true, hurt.vrf, 64, hurt.v6, 0xef));
+  env.wait_commands();
+  const kc::EmKey key = flow_key(env, hurt);
+  if (env.model.locate(key).found) {
+    env.remove(key);
+    env.wait_commands();
+  }
+  arm(env, 0, true, 3, 40);
+  env.insert(key, 0x5a5a5a);
+  env.wait_commands();
+  t->flows.resize(4);
+  env.run(1500);
+
+  expect(counts.decision[kc::kForward] > 100 && counts.decision[kc::kDrop] > 100 && counts.decision[kc::kTrap] > 100,
+         "a decision value was never seen");
+  for (int source : {kc::kFwdNone, kc::kFwdEm, kc::kFwdVrfDefault, kc::kFwdAclRedirect})
+    expect(counts.fwd[source] > 20, format("fwd_source %d seen only %llu times", source,
+                                           (unsigned long long)counts.fwd[source]));
+  expect(counts.fwd[kc::kFwdLpmRoute] + counts.fwd[kc::kFwdL2Default] + counts.fwd[kc::kFwdL1Default] > 100,
+         "routes never forwarded");
+  expect(counts.copy > 50 && counts.em_err > 50, "copy_cpu or em_err never seen");
+}
+
+// 10,000 route inserts and deletes with lookups in 75% of cycles, against the update-rate target
+void lpm_update_rate(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts, 0.75);
+  env.cmd.set_timing(0.0, 1, 0.0, 1);
+  env.sink.set_ready(1.0);
+  env.set_watchdog(20000);
+  RouteGen gen;
+  for (int i = 0; i < 64; ++i) gen.vrfs.push_back(static_cast<uint16_t>(env.rng.range(0, 0xfff)));
+  gen.ipv6_share = 0.25;
+  t->vrfs = gen.vrfs;
+  t->random_share = 0.2;
+  std::vector<kc::Route> present;
+  const uint64_t start = env.cycle();
+  for (int n = 0; n < 10000; ++n) {
+    if (present.size() < 2000 || env.rng.chance(0.45)) {
+      kc::Route r = gen.make(env.rng, present);
+      present.push_back(r);
+      if (t->routes.size() < 4000) t->routes.push_back(r);
+      lpm_insert(env, r);
+    } else {
+      const size_t i = env.rng.range(0, present.size() - 1);
+      lpm_delete(env, present[i]);
+      present[i] = present.back();
+      present.pop_back();
+    }
+    throttle(env, 48);
+  }
+  env.wait_commands(8000000);
+  const uint64_t cycles = env.cycle() - start;
+  std::printf("lpm_update_rate: 10000 route commands in %llu cycles with lookups in 75%% of cycles\n",
+              (unsigned long long)cycles);
+  expect_quiet_tables(env);
+  expect(cycles <= 4000000, format("10000 route commands took %llu cycles, the target is 4000000",
+                                   (unsigned long long)cycles));
+  expect(counts.lpm_hit > 100000, "too few lookups hit routes");
+}
+
 }  // namespace
 
 void finish(Env& env) {
+  const auto& u = env.model.unpredicted();
+  if (u.lpm_table_full + u.txn_too_large + u.split_full + u.em_failed > 0)
+    std::printf("refusals taken from receipts: lpm TABLE_FULL %llu, SET_SPLIT TABLE_FULL %llu, TXN_TOO_LARGE %llu, "
+                "em insert failures %llu\n",
+                (unsigned long long)u.lpm_table_full, (unsigned long long)u.split_full,
+                (unsigned long long)u.txn_too_large, (unsigned long long)u.em_failed);
   env.sb.on_result = nullptr;
   env.on_cycle = nullptr;
   env.sink.hold(false);
@@ -1741,6 +2600,16 @@ const std::vector<TestCase>& test_cases() {
       {"cuckoo_moves", cuckoo_moves, 400000},
       {"cuckoo_bound", cuckoo_bound, 200000},
       {"rehash_traffic", rehash_traffic, 2000000},
+      {"lpm_basic", lpm_basic, 200000},
+      {"lpm_random", lpm_random, 600000},
+      {"lpm_split_traffic", lpm_split_traffic, 400000},
+      {"lpm_set_split", lpm_set_split, 400000},
+      {"acl_groups", acl_groups, 600000},
+      {"acl_random", acl_random, 600000},
+      {"txn_multi", txn_multi, 400000},
+      {"txn_abort", txn_abort, 400000},
+      {"resolve_merge", resolve_merge, 400000},
+      {"lpm_update_rate", lpm_update_rate, 4500000},
   };
   return cases;
 }
