@@ -4,6 +4,8 @@ CHK_F   := rtl/kc_alpm_chk.f
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
 SEEDS   ?=
+# the harness is over 150 MB of generated C++, so it is compiled at -O1; mutant copies use -O0
+TB_OPT  ?= -O1
 
 export TMPDIR ?= /tmp
 
@@ -32,8 +34,8 @@ $(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) -Mdir $(BUILD)/tb -o V$(TOP) \
 	  -f $(RTL_F) -f $(CHK_F) \
-	  -CFLAGS "-std=c++17 -O2 -DVL_USER_FATAL -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
+	  -CFLAGS "-std=c++17 $(TB_OPT) -DVL_USER_FATAL -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0" \
 	  $(addprefix $(CURDIR)/,$(TB_SRC))
 
 # unit testbenches
@@ -63,7 +65,9 @@ UNIT_BINS := $(BUILD)/unit_tmem/Vtb_tmem $(BUILD)/unit_upd_em/Vtb_upd_em $(BUILD
 # unit testbenches of the alpm and acl engines add their rules and binaries
 include $(wildcard dv/unit/*/unit.mk)
 
-test: $(BUILD)/tb/V$(TOP) $(UNIT_BINS) $(BUILD)/model/model_selftest
+# the binaries build two at a time, each with half the cores, to stay within memory
+test:
+	$(MAKE) -j2 JOBS=$$(( ($(JOBS) + 1) / 2 )) $(BUILD)/tb/V$(TOP) $(UNIT_BINS) $(BUILD)/model/model_selftest
 	bash dv/run_tests.sh $(BUILD) $(JOBS)
 
 # elaboration: latches, loops, undriven and multiply driven nets
@@ -83,11 +87,12 @@ alpm-policy:
 	g++ -O2 -std=c++17 -Wall -Wextra -Werror dv/alpm/alloc_model.cpp -o $(BUILD)/alpm/alloc_model
 	$(BUILD)/alpm/alloc_model
 
+include dv/acl/acl.mk
 include syn/synth.mk
 include dv/formal/formal.mk
 
 mutants:
-	bash dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
+	bash dv/mutants/run.sh $(BUILD)/mutants $$(( ($(JOBS) + 1) / 2 ))
 
 mutants-draw:
 	bash dv/mutants/draw.sh

@@ -29,7 +29,8 @@ operators() {
 OPS
 }
 
-next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ {n++} END {print n + 1}' "$table")
+# ids are never reused, also after a row has left the table
+next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ {n = substr($1, 2) + 0; if (n > top) top = n} END {print top + 1}' "$table")
 while IFS=$'\t' read -r unit share test files; do
   [[ "$unit" == unit || -z "$unit" ]] && continue
   if awk -F'\t' -v u="$unit" '$1 ~ /^M[0-9]+$/ && $2 == u {found = 1} END {exit !found}' "$table"; then continue; fi

@@ -30,16 +30,15 @@ mutate_one() {
 
   local target cmd
   case "$test" in
-    unit_tmem) target=build/unit_tmem/Vtb_tmem ;;
-    unit_upd_em) target=build/unit_upd_em/Vtb_upd_em ;;
     unit_upd_em_row1) target=build/unit_upd_em_row1/Vtb_upd_em ;;
+    unit_*) target=build/$test/Vtb_${test#unit_} ;;
     *) target=build/tb/Vkc_alpm ;;
   esac
   cmd="$target +verilator+rand+reset+2 +verilator+seed+1"
   case "$test" in unit_*) ;; *) cmd="$cmd +test=$test +seed=1" ;; esac
 
   if ! (cd "$work" && OBJCACHE=ccache CCACHE_DIR="$build/ccache" CCACHE_BASEDIR="$work" \
-    make -s BUILD=build JOBS=2 "$target" >build.log 2>&1); then
+    make -s BUILD=build JOBS=2 TB_OPT=-O0 "$target" >build.log 2>&1); then
     echo "$id NOBUILD"
     return
   fi
