@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it, each working concrete cases through it
 step by step. Every fault they could show is listed here with its fix and the test or run that covers it. A second
-review of the plan added the cases R2-1 to R2-5. A row whose test is not written yet says so, and the README's
+review of the plan added the cases R2-1 to R2-5, and the allocator and placement models added CR-1 and CR-2. A row whose test is not written yet says so, and the README's
 known-issues list carries it.
 
 .. list-table::
@@ -22,7 +22,7 @@ known-issues list carries it.
      - Rehash writes new-generation copies of every old entry of the cursor row, advances the cursor, waits a drain
        and only then clears the old copies. A failed placement erases the unreachable copies and pauses at the row
        boundary. Rehash uses no stash copies.
-     - Not built yet (rehash).
+     - ``rehash_traffic``, ``dv/unit/upd_em`` (pause on a full row and resume).
    * - DR-2
      - With one row per way, 144-bit keys form a two-choice table of two-entry buckets whose load limit is about
        89.7%, below the 90% fill target.
@@ -44,7 +44,8 @@ known-issues list carries it.
      - high
      - Overflow entries stay at fixed positions and a pipelined tree picks the winner. Flop arrays are settled in
        parallel. A lookup samples every field of a flop entry in the cycle that compares it.
-     - Stash: ``em_random``, ``stash_overflow``. ACL overflow array not built yet.
+     - Stash: ``em_random``, ``stash_overflow``. ACL overflow array: ``dv/unit/acl_lkp`` (settle and abort under
+       traffic), ``dv/unit/upd_acl``, ``acl_groups``.
    * - DR-5
      - A single hot flow keeps one sub-bank busy, so the init sweep after a reset in mid-traffic never ends, and a
        write to that row never gets a grant.
@@ -76,38 +77,43 @@ known-issues list carries it.
      - high
      - Hit/age arrays and key profiles use one-read one-write register files. Hit sets come first through a
        forwarding read-modify-write pipe, and the aging scan waits.
-     - ``profile_rewrite``, ``counters`` (``HIT_DROPS``). Aging scan not built yet.
+     - ``profile_rewrite``, ``counters`` (``HIT_DROPS``), ``dv/unit/upd_scan`` (a starved scan ages nothing). The
+       scan is not yet connected to the command path at the top level.
    * - DR-10
      - One L1 entry per VRF and family exhausts the 512 L1 entries at about 0.5% of capacity with many VRFs.
      - high
      - The LPM key is VRF then address, and L1 pivots shorter than the VRF span several VRFs. The split policy is
        tried in a C++ allocator model first (:doc:`alpm_policy`).
-     - ``make alpm-policy``: 98.8 to 99.9% of nominal with 1,024 VRFs. Two stress sets stay below 85% (README known
-       issues). ALPM RTL not built yet.
+     - ``make alpm-policy``: 103.4 to 105.4% of nominal with 1,024 VRFs, every set at or above 93.3%. The ALPM RTL
+       has no splits yet, so many VRFs share the family's L1 entry but the fill is not measured on the RTL.
    * - DR-11
      - One stage held the L2 ECC check, pivot compare, 32-way select and L3 address, about 4.5 add delays against 2.
      - medium
      - L2 gets four stages, L3 four, the fallback and resolver three. The latency is 22 cycles.
-     - Latency check in every top-level test. ALPM stages not built yet.
+     - Latency check in every top-level test, ``dv/unit/lpm_lkp``. L2 is read in stage 9 with data in stage 12, L3 in
+       stage 14 with data in stage 17, and the LPM result is registered in stage 19. Not yet timed.
    * - DR-12
      - The fill and update-rate runs need 24 to 28 million cycles, which do not fit the CI time as one serial job.
      - medium
      - Fill inserts are batched in large transactions, target runs are parallel make jobs, and the model keeps an
        undo log per epoch.
-     - Undo log: every top-level test. Fill runs not built yet.
+     - Undo log: every top-level test. EM fill runs: ``em_fill_0`` to ``em_fill_2``. LPM fill and update-rate runs
+       wait for the ALPM splits.
    * - DR-13
      - Sixteen one-bank ACL groups of 256 rules overflow about 800 rules into a 256-entry array.
      - medium
-     - ACL banks hold 128 rows, 8,192 slots for 4K rules. The specification states capacity per group layout.
-     - Not built yet (ACL).
+     - ACL banks hold 8,192 slots for 4K rules, now as 32 banks of 64 rows (CR-2). The specification states capacity
+       per group layout.
+     - ``make acl-placement`` (every layout holds 4,096 rules), ``dv/unit/upd_acl`` (a fill of 4,096 rules in 15
+       groups of 200 and one of 1,096).
    * - R2-1
      - After heavy route churn every L1 entry holds one route, so routes of a new VRF fall under one VRF-spanning
        entry and fail with table full at about 1,000 routes.
      - high
      - Underfilled buckets and L1 entries merge into their parents on delete by the same copy-on-write
-       (:doc:`alpm_policy`). In the allocator model the case emptied 507 L1 entries down to 4 and the second VRF then
-       filled to 86.0% of nominal.
-     - ``make alpm-policy`` (emptied-churn set). ALPM RTL not built yet.
+       (:doc:`alpm_policy`). In the allocator model the emptied-churn case merged 267 L1 entries down to 1 and the
+       second VRF then filled to 103.9% of nominal.
+     - ``make alpm-policy`` (emptied-churn set). The merges are not built in the RTL yet.
    * - R2-2
      - A cuckoo chain leaves an entry only in the stash while its old slot is overwritten. With the stash compared
        one stage before the row read, a lookup can find it in neither place.
@@ -125,8 +131,9 @@ known-issues list carries it.
    * - R2-4
      - With 16 groups of one bank each, unequal groups (15 of 200 rules and one of 1,096) cannot hold 4K rules.
      - medium
-     - To be settled with the ACL engine.
-     - Not built yet (ACL).
+     - 32 banks of 64 rows given to groups in proportion to their rules (CR-2).
+     - ``make acl-placement`` (15 groups of 200 and one of 1,096 hold 4,096 rules with 117 in the overflow array),
+       ``dv/unit/upd_acl``.
    * - R2-5
      - A parse vector offered while the reset synchronizer still holds the pipe is lost without a sign, and the plan
        both allows and forbids AXI4-Lite status reads during the init sweep.
@@ -134,3 +141,17 @@ known-issues list carries it.
      - The ``pv_ready`` output shows when the pipe leaves reset, and ``pv_valid`` is ignored before. Reads of
        ``ID``, ``VERSION`` and ``STATUS`` are accepted during the sweep and every other AXI4-Lite access waits.
      - ``reset_mid_traffic``.
+   * - CR-1
+     - The allocator model fills one uniform VRF behind 1,000 routes of another VRF to 85.0% of nominal and 4,000
+       skewed VRFs to 83.5%, because an L1 entry's fixed pair of L2 buckets caps it at 32 pivots.
+     - high
+     - L2 becomes four banks of 320 rows, and an L1 entry owns 1 to 4 rows (16 to 64 pivots), one pointer per bank,
+       read together and allocated by need.
+     - ``make alpm-policy`` (every set at or above 93.3%), ``dv/unit/lpm_lkp`` (64-way select over four rows).
+   * - CR-2
+     - Sixteen ACL groups of unequal size cannot hold 4,096 rules in 16 banks of 512 slots, because each group gets
+       exactly one bank.
+     - high
+     - 32 banks of 64 rows, given to groups in proportion to their rules. The two banks of a lane reduce to a lane
+       winner before the 17-way merge.
+     - ``make acl-placement``, ``dv/unit/acl_lkp``, ``dv/unit/upd_acl``.

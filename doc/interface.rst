@@ -87,7 +87,7 @@ Ports
      - ``pv_tag`` of the parse vector.
    * - ``res_record``
      - out
-     - 149
+     - 184
      - Action record, see `Action record`_.
    * - ``s_axi_*``
      - 
@@ -137,6 +137,12 @@ Each of the 64 key profiles selects bytes of the parse vector to build the three
    * - Field
      - Bits
      - Meaning
+   * - ``res_em_first``
+     - 959
+     - When EM and LPM both hit, the EM result wins. See `Result merge`_.
+   * - ``res_em_fallback``
+     - 958
+     - An LPM hit may forward when the enabled EM lookup missed.
    * - ``em_enable``
      - 957
      - Perform the exact-match lookup.
@@ -172,7 +178,7 @@ Each of the 64 key profiles selects bytes of the parse vector to build the three
      - ACL key byte selector *i*, *i* = 0..37.
 
 A byte selector is 14 bits: ``pv_byte`` in bits 13:8 and ``mask`` in bits 7:0. It yields the masked byte
-``pv byte [pv_byte] & mask``. Bits above 957 are ignored. Profile rows are written through the register window
+``pv byte [pv_byte] & mask``. Bits above 959 are ignored. Profile rows are written through the register window
 (`Register window`_) and cannot be read back. Every row is all zero after reset, so every lookup is disabled until
 its profile is written.
 
@@ -206,16 +212,334 @@ not visible at the ports, except through ``em_stash`` and through which keys sha
 so the lookup may then miss an entry that the model holds. Correctable errors are corrected and do not change the
 answer.
 
-LPM and ACL lookups
-~~~~~~~~~~~~~~~~~~~
+LPM lookup
+~~~~~~~~~~
 
-The LPM and ACL engines are not built in the current release. Their record fields, ``lpm_valid`` and ``acl_valid``
-included, are always zero.
+The LPM engine answers every lookup whose profile sets ``lpm_enable`` with the longest route of the lookup's family
+and VRF that covers its address, as committed at the lookup's epoch. The key is the 12-bit VRF followed by the
+address, 44 bits for IPv4 and 76 bits for IPv6/64, and a route of address length *L* is a prefix of that key of
+length 12 + *L*. Routes of length 0 are the VRF defaults.
+
+The tables are read at fixed pipe stages. The 512 L1 entries are compared in one cycle, and the longest visible
+entry of the lookup's family selects one L2 version (1 to 4 rows of 16 pivots, one row per bank). The longest pivot
+of those rows that covers the key selects one L3 bucket, which is one row half for IPv4 and the same row of both
+halves for IPv6. The VRF default row of the lookup's VRF is read by every enabled lookup. The result is registered
+in stage 19 and reaches the action record at the fixed lookup latency.
+
+Result fields
+^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``lpm_hit``
+     - A route or a default answered the lookup.
+   * - ``lpm_source``
+     - Where the answer came from (table below). 0 exactly when ``lpm_hit`` is clear.
+   * - ``lpm_nexthop``
+     - Next-hop index of the answer, zero on a miss.
+   * - ``lpm_err``
+     - An uncorrectable word was read by this lookup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - ``lpm_source``
+     - Name
+     - Answer
+   * - 0
+     - miss
+     - No route of the family and VRF covers the address, and the VRF has no default for the family.
+   * - 1
+     - route
+     - Longest matching route of the L3 bucket.
+   * - 2
+     - pivot default
+     - Default of the matched L2 pivot, the longest route covering the pivot that is shorter than it and not shorter
+       than its L1 entry.
+   * - 3
+     - L1 default
+     - Default of the matched L1 entry, the longest route shorter than the entry that covers it.
+   * - 4
+     - VRF default
+     - The route of length 0 of the lookup's VRF and family.
+
+The fallback runs in that order, so a route of the bucket wins over the pivot default, the pivot default over the
+L1 default and the L1 default over the VRF default. Defaults never hold a route of length 0. An L1 entry or a pivot
+shorter than 12 bits spans several VRFs, and its default flag is ignored.
+
+A lookup disabled by its profile, or one that entered during the init sweep, reads no table and returns all four
+fields as zero.
+
+Versions
+^^^^^^^^
+
+A lookup uses the parity of its epoch for every table. An L1 entry, a route slot or a pending VRF default is visible
+by the common state and tag rule. An L1 entry with a valid next version uses that version (its L2 rows and default)
+when the next tag equals the lookup's parity, and its current version otherwise. A VRF default word uses its next
+value under the same rule. L2 rows carry no state because they are never changed once an L1 version points to them.
+
+Every field of an L1 entry that a lookup uses is taken in the one cycle that compares it. A write, settle or abort of
+the L1 array in any later cycle does not reach that lookup. Settle turns pending-add entries valid, pending-delete
+entries empty and next versions current. Abort turns pending-add entries empty, pending-delete entries valid and
+drops next versions. Both act on all 512 entries in one cycle.
+
+LPM memory errors
+^^^^^^^^^^^^^^^^^
+
+Every pivot, route slot and VRF default is its own SECDED word, and lookups use corrected data. An uncorrectable
+word is treated as empty. Such a pivot or route slot never matches, an IPv6 route is lost when either of its two
+words is uncorrectable, and an uncorrectable VRF word gives no default for its family. The lookup then answers from
+what remains by the same fallback, which can be a shorter route or a miss.
+
+``lpm_err`` and the error counters cover every word the lookup reads, whether or not the answer needed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Table
+     - Read by a lookup
+     - Words
+   * - L2
+     - Every row of the picked L1 version, none when no L1 entry matches
+     - 16 per row
+   * - L3
+     - The bucket of the matched pivot, none when no pivot matches or the pivot has no bucket
+     - 16 (IPv4) or 32 (IPv6)
+   * - VRF
+     - The row of the lookup's VRF, always
+     - 2 (both families)
+
+Each word read by a lookup adds one to the corrected or the uncorrectable count. Maintenance reads set the
+error interrupt status and the error log but are not counted. The error log event of an ALPM word names the table
+(``TBL_L2``, ``TBL_L3`` or ``TBL_VRF``), the bank (L2 bank 0 to 3, L3 half 0 or 1, 0 for the VRF table), the row and
+the slot.
+
+Error injection into an ALPM table takes the table's own codeword width and slot count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Table
+     - Slots
+     - Bit positions
+     - Note
+   * - L2
+     - 0 to 15
+     - 0 to 123
+     - first L2 bank to write takes the arm
+   * - L3
+     - 0 to 15
+     - 0 to 64
+     - first L3 half to write takes the arm
+   * - VRF
+     - 0 and 1
+     - 0 to 42
+     - a slot above 1 flips nothing but still takes the arm
+
+Checking LPM answers
+^^^^^^^^^^^^^^^^^^^^
+
+A model that holds the route set of each epoch in flight can check a lookup without knowing where routes are
+placed:
+
+* ``lpm_hit`` and ``lpm_nexthop`` equal those of the longest route of the family and VRF that covers the address,
+  in the set of the lookup's epoch.
+* ``lpm_source`` is 4 exactly when that route has length 0. Otherwise it is 1, 2 or 3, as placement decides.
+* When no uncorrectable word exists in the ALPM tables, ``lpm_err`` is clear. When one exists, a lookup may miss a
+  route the model holds and must then set ``lpm_err``.
+
+ACL lookup
+~~~~~~~~~~
+
+The ACL table holds up to 4,096 ternary rules in 32 hashed banks and a 256-entry overflow array. Each bank has 64
+rows of 4 slots, and a slot holds one rule of 160 or 320 bits. Every bank belongs at run time to one of up to 16
+groups. A group fixes the rule width and one mask, so every rule of a group cares about the same key bits and its
+stored value is the rule value under that mask. A group with *k* banks is a *k*-choice hash table. The overflow
+array holds rules with a mask of their own, for example rules whose mask matches no group or whose rows are full.
+
+Every lookup with ``acl_enable`` set in its profile reads one row in each bank that can hold a rule of its width,
+compares all 256 overflow entries, and returns the best matching rule.
+
+Configuration
+^^^^^^^^^^^^^
+
+The update engine holds the group and bank configuration and changes it with ``ACL_GROUP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - group ``valid``
+     - 1
+     - The group is in use.
+   * - group ``wide``
+     - 1
+     - Rules and keys of the group are 320 bits (else 160 bits).
+   * - group ``mask``
+     - 320
+     - Key bits the group's rules care about. A 160-bit group uses bits 159:0, and bits 319:160 must be zero.
+   * - bank ``valid``
+     - 1
+     - The bank belongs to a group.
+   * - bank ``group``
+     - 4
+     - The bank's group.
+   * - bank ``seed``
+     - 32
+     - Hash seed of the bank.
+
+A group or bank may change only while the banks concerned hold no rules (every slot empty). The lookup keeps a copy
+of each bank's group mask, refreshed four banks per cycle, so a change reaches the slot compare of every bank within
+8 cycles. This is shorter than any command that can make a rule of that bank visible.
+
+Keys
+^^^^
+
+The ACL key built from the profile is 160 or 320 bits (``acl_wide``). A 160-bit key occupies bits 159:0 of the
+320-bit key field, and its bits 319:160 are zero. In both widths the 16 range-checker bits are the least significant
+bits, so rules can match on range results like any other key bits.
+
+Match rule
+^^^^^^^^^^
+
+A lookup of key *K*, width *w* and epoch parity *p* (bit 0 of the epoch stamp) matches:
+
+* a rule in slot *s* of the row read in bank *b* when bank *b* is valid, its group *g* is valid with width *w*, the
+  slot's state is visible at parity *p*, the slot is not uncorrectable, and ``slot.value == K & mask(g)`` over all 320
+  bits. The slot's own ``wide`` bit is not compared.
+* an overflow entry when its state is visible at parity *p*, ``entry.wide == w``, and
+  ``(K & entry.mask) == entry.value`` over all 320 bits.
+
+Visibility is the common rule: a valid entry is visible, a pending-add only when its tag equals *p*, a pending-delete
+only when its tag differs from *p*, and an empty entry never.
+
+Bank hash
+^^^^^^^^^
+
+The row read in bank *b* of group *g* is computed as follows.
+
+#. Form the masked key ``M = K & mask(g)``.
+#. Take the key bytes of ``M``, 20 bytes for a 160-bit key and 40 bytes for a 320-bit key. Byte 0 is the most
+   significant byte (bits 159:152 or 319:312) and the last byte holds bits 7:0.
+#. Compute CRC-32C over these bytes in order: initial value ``0xffffffff``, reflected polynomial ``0x82f63b78``, each
+   byte XORed into the low 8 bits and shifted out least significant bit first, final inversion. This is the
+   calculation of ``crc32c_key`` for EM keys, applied to the ACL byte count.
+#. XOR the bank's seed and apply ``hash_mix``.
+#. The row is bits 5:0 of the result.
+
+A bank is read only when it is valid and its group is valid with the lookup's width. Other banks are not read, so
+their errors never reach the lookup.
+
+Answer
+^^^^^^
+
+The answer is the matching rule with the highest priority, and among rules of equal priority the one with the lower
+rule ID. The banks and the overflow array compete on equal terms, and the group of a bank does not matter. Rule IDs
+are unique among the rules visible to one lookup, so the answer is defined by priority and rule ID alone. If two
+visible rules carry the same priority and the same rule ID, the hardware takes the lower bank and then the lower slot,
+prefers any bank rule over an overflow entry, and takes the lower overflow index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``acl_hit``
+     - A rule matched.
+   * - ``acl_err``
+     - A row read by this lookup holds an uncorrectable slot. It is independent of ``acl_hit``.
+   * - ``acl_overflow``
+     - The winning rule is an overflow entry.
+   * - ``acl_action``
+     - Action word of the winning rule.
+   * - ``acl_priority``
+     - Priority of the winning rule.
+   * - ``acl_rule_id``
+     - Rule ID of the winning rule.
+
+Without a hit, ``acl_overflow``, ``acl_action``, ``acl_priority`` and ``acl_rule_id`` are zero. A lookup whose
+profile has ``acl_enable`` clear, and a lookup that entered during the init sweep, reads no bank, compares no
+overflow entry and returns every field zero, ``acl_err`` included.
+
+ACL memory errors
+^^^^^^^^^^^^^^^^^
+
+Every slot is its own SECDED word. A corrected slot takes part in the lookup with its corrected contents. An
+uncorrectable slot is treated as empty and sets ``acl_err``, even when another rule of the same or another row wins.
+The ECC counters count the slots that ACL lookups read: each lookup adds the number of corrected and of
+uncorrectable slots in the rows it read (up to 128 slots per lookup). Maintenance reads and writes by the update
+engine raise the ECC status flags and may be logged, but are not counted. The logged event names table ``TBL_ACL``,
+the bank (0 to 31), the row (0 to 63) and the slot (0 to 3). Error injection with table ``TBL_ACL`` acts on the next
+maintenance write to any ACL bank, the lowest bank first when several write in the same cycle.
+
+The overflow array is held in flops without ECC.
+
+Overflow array
+^^^^^^^^^^^^^^
+
+An overflow entry carries the state, tag, width, priority, rule ID, action, value and mask of one rule. Entries never
+move, so an entry keeps its index from insert to delete. The update engine writes whole entries. Settle and abort act
+on all entries in one cycle: settle turns pending-add into valid and pending-delete into empty, abort turns
+pending-add into empty and pending-delete into valid, and the tag is kept. A lookup reads every field of every entry
+in the same cycle, so a later write, settle or abort never mixes into a lookup already past that cycle.
+
+Pipeline
+^^^^^^^^
+
+The ACL answer is ready in stage 19 and joins the other answers in the resolver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 4
+     - Key and epoch parity from the key builder.
+   * - 5
+     - CRC of the masked key, one per group. Overflow request.
+   * - 6
+     - Seed and mix per bank, bank row request. Overflow compare and first pair pick.
+   * - 7 to 10
+     - Bank row read and ECC correction. Overflow priority tree.
+   * - 10
+     - Slot compares, first slot pair pick.
+   * - 11 to 14
+     - Best of the two rows of each lane, 16 lanes, then against the overflow winner.
+   * - 15 to 19
+     - Delay to the result register.
+
+Every bank row and every overflow entry is read at a fixed stage, so the versioning rules hold as for the other
+tables: between the commit and the settle every in-flight lookup of the old epoch leaves the pipe first.
+
+Checking ACL answers
+^^^^^^^^^^^^^^^^^^^^
+
+A reference model of the ACL answer needs:
+
+* the committed rules with state, tag, width, priority, rule ID, action, value and mask, where a bank rule's mask is
+  its group's mask,
+* the epoch parity of each lookup,
+* the hash above, to know which rows a lookup reads, and the location of every uncorrectable slot, to predict
+  ``acl_err`` and to drop the rules in those slots,
+* the rule above for ties.
+
+A priority-ordered linear scan over all visible rules then gives the answer. The model does not need the bank or slot
+of a rule except for uncorrectable slots.
 
 Action record
 ~~~~~~~~~~~~~
 
-``res_record`` is a packed structure of 149 bits.
+``res_record`` is a packed structure of 184 bits. The merged decision sits at the most significant end, followed by
+the answers of the three tables.
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +548,23 @@ Action record
    * - Field
      - Bits
      - Meaning
+   * - ``decision``
+     - 183:182
+     - 0 forward, 1 drop, 2 trap. See `Result merge`_.
+   * - ``copy_cpu``
+     - 181
+     - Copy to the CPU, from the winning ACL rule. Zero without an ACL hit.
+   * - ``class_value``
+     - 180:176
+     - Traffic class, from the winning ACL rule. Zero without an ACL hit.
+   * - ``fwd_source``
+     - 175:173
+     - Origin of ``fwd_result``: 0 none, 1 EM, 2 LPM route, 3 L2 pivot default, 4 L1 default, 5 VRF default,
+       6 ACL redirect.
+   * - ``fwd_result``
+     - 172:149
+     - Forwarding result: the EM result, or a next-hop index in bits 15:0 with bits 23:16 zero. Zero when
+       ``fwd_source`` is 0.
    * - ``epoch``
      - 148:133
      - Epoch stamped at entry.
@@ -262,7 +603,7 @@ Action record
      - 0 miss, 1 route, 2 L2 pivot default, 3 L1 default, 4 VRF default.
    * - ``lpm_nexthop``
      - 91:76
-     - Next-hop index.
+     - Next-hop index, zero on a miss.
    * - ``acl_valid``
      - 75
      - The profile enables the ACL lookup.
@@ -277,19 +618,117 @@ Action record
      - The winning rule is in the overflow array.
    * - ``acl_action``
      - 71:48
-     - Action of the winning rule.
+     - Action word of the winning rule, zero on a miss.
    * - ``acl_priority``
      - 47:32
-     - Priority of the winning rule.
+     - Priority of the winning rule, zero on a miss.
    * - ``acl_rule_id``
      - 31:16
-     - Rule ID of the winning rule.
+     - Rule ID of the winning rule, zero on a miss.
    * - ``range_hits``
      - 15:0
      - Range-checker bits of this lookup.
 
-``*_valid`` follows the profile's enable bit. ``*_hit``, ``*_err`` and the result fields are zero when the lookup is
-not enabled.
+``*_valid`` follows the profile's enable bit, also for a vector with ``init_miss``. ``*_hit``, ``*_err`` and the
+result fields of a table are zero when the profile does not enable its lookup and when ``init_miss`` is set, and the
+result fields are zero on a miss. A table whose lookup read an uncorrectable word has already answered a miss for that
+word and set its ``*_err`` flag, and the merge takes the answers as they are. A vector can therefore be forwarded
+by LPM while ``em_err`` is set.
+
+Result merge
+~~~~~~~~~~~~
+
+The merge combines the three answers into ``decision``, ``copy_cpu``, ``class_value``, ``fwd_source`` and
+``fwd_result``. Two profile bits steer it: ``res_em_first`` (bit 959) and ``res_em_fallback`` (bit 958). A table
+counts as hit below only when the profile enables it, so a disabled table never contributes.
+
+First the forwarding result is chosen from the EM and LPM answers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 14 16 26
+
+   * - EM lookup
+     - LPM lookup
+     - ``res_em_first``
+     - ``res_em_fallback``
+     - Forwarding result
+   * - hit
+     - hit
+     - 1
+     - any
+     - EM
+   * - hit
+     - hit
+     - 0
+     - any
+     - LPM
+   * - hit
+     - miss or disabled
+     - any
+     - any
+     - EM
+   * - miss
+     - hit
+     - any
+     - 1
+     - LPM
+   * - miss
+     - hit
+     - any
+     - 0
+     - none
+   * - disabled
+     - hit
+     - any
+     - any
+     - LPM
+   * - miss or disabled
+     - miss or disabled
+     - any
+     - any
+     - none
+
+An EM result is returned as ``fwd_result`` with ``fwd_source`` 1. An LPM result is the next hop in bits 15:0, and
+``fwd_source`` follows ``lpm_source``: route 2, L2 pivot default 3, L1 default 4, VRF default 5.
+
+Then the action word of the winning ACL rule is applied. Its fields are ``disp`` (bits 23:22), ``copy_cpu`` (bit 21),
+``class`` (bits 20:16) and ``nexthop`` (bits 15:0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - ACL answer
+     - ``decision``
+     - ``fwd_source``, ``fwd_result``
+     - ``copy_cpu``, ``class_value``
+   * - miss or disabled
+     - forward with a forwarding result, else drop
+     - forwarding result
+     - 0
+   * - ``disp`` 0, permit
+     - forward with a forwarding result, else drop
+     - forwarding result
+     - from the rule
+   * - ``disp`` 1, deny
+     - drop
+     - forwarding result
+     - from the rule
+   * - ``disp`` 2, redirect
+     - forward
+     - 6, ``nexthop`` in bits 15:0
+     - from the rule
+   * - ``disp`` 3, trap
+     - trap
+     - forwarding result
+     - from the rule
+
+A vector with ``init_miss`` is dropped, and its ``copy_cpu``, ``class_value``, ``fwd_source`` and ``fwd_result`` are
+zero.
+
+Every result with ``lpm_hit`` counts in ``LPM_HITS`` and every result with ``acl_hit`` in ``ACL_HITS``, in the cycle
+of its ``res_valid``.
 
 Hash function
 -------------
@@ -480,6 +919,355 @@ A command writes its rows in this order. With error injection armed, the first o
 
 An entry in the stash is written without a row write.
 
+ALPM tables
+-----------
+
+LPM commands
+~~~~~~~~~~~~
+
+A route is a VRF, a family (IPv4 or IPv6/64), an address prefix of length 0 to 32 (IPv4) or 0 to 64 (IPv6) and a
+16-bit next hop. Address bits below the prefix length are ignored. A route of length 0 is the default route of its
+VRF and family and is kept in the VRF default table. Every other route is kept in an L3 bucket.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 68
+
+   * - Command
+     - Code
+     - Beats
+     - Format
+   * - ``LPM_INSERT``
+     - 0x20
+     - 3
+     - ``flags[0]`` IPv6, ``arg[15:0]`` next hop, ``arg[22:16]`` prefix length. Beat 1 is {52 zero bits, VRF}, and
+       a set bit among the 52 makes the command ``BAD_COMMAND``. Beat 2 is the address, an IPv4 address in bits
+       31:0 (bits 63:32 are ignored) and an IPv6/64 address in bits 63:0.
+   * - ``LPM_DELETE``
+     - 0x21
+     - 3
+     - As ``LPM_INSERT``. The next hop is ignored.
+   * - ``SET_SPLIT``
+     - 0x41
+     - 1
+     - ``arg[12:0]`` split row, 0 to 6,144.
+
+``LPM_INSERT`` of a route that is not in the table adds it. ``LPM_INSERT`` of a route that is already there with
+another next hop modifies it, and a lookup sees either the old or the new next hop, never neither. An insert that
+repeats a route with the same next hop changes nothing and is answered ``OK`` without a commit. ``LPM_DELETE``
+removes the route, or answers ``NOT_FOUND``. A prefix length above the family's width is answered
+``UNSUPPORTED_MASK``. Within a transaction, every command sees the changes of the commands before it, so a route
+inserted earlier in the transaction can be modified or deleted again before the commit.
+
+A command reads the L2 rows of the L1 entry that covers the route, the route's L3 bucket and, for length 0, the VRF
+default word. If one of the words it reads is uncorrectable, it fails with ``UNCORRECTABLE``. Failure codes are
+checked in the order ``BAD_COMMAND``, ``UNSUPPORTED_MASK``, ``UNCORRECTABLE``, ``NOT_FOUND``, ``TABLE_FULL``, ``TXN_TOO_LARGE``, and
+a failed command changes nothing.
+
+Each command adds at most two rows to the transaction log: one for the VRF default word, or one L3 row for an IPv4
+bucket and two for an IPv6 bucket. A row already holding a pending change of the open transaction is not added
+again. A command that needs more rows than the log has free fails with ``TXN_TOO_LARGE``.
+
+Route placement
+^^^^^^^^^^^^^^^
+
+In the current release each family has at most one L1 entry, of key length 0, created by the first route of that
+family. The first route of a VRF adds the VRF's pivot (key length 12) with a new bucket to that entry, and all routes
+of one VRF and family share that bucket of 16 routes. A modified route takes a second slot of its bucket until the
+commit settles. An L1 entry holds up to 64 pivots in up to four L2 rows, one per bank, so up to 64 VRFs per family
+hold routes at a time. An insert that needs a pivot, a bucket or a slot beyond these limits fails with
+``TABLE_FULL``. Bucket splits, L1 entry splits, pivot defaults and merges are not built in the current release.
+
+A new pivot takes the lowest free slot of the entry's row in the lowest bank that has one. When every row of the
+entry is full, the entry takes a new row in the bank with the most free rows among the banks it does not use yet,
+the lower bank on a tie. An insert never leaves a bank with fewer than 8 free rows, and fails with ``TABLE_FULL``
+instead. A changed L2 row that the last commit made visible is written as a copy into a free row of the same bank,
+and the old row is freed when the transaction settles. A row first taken in the open transaction is rewritten in
+place.
+
+A delete that removes the last route of a bucket frees the bucket and removes its pivot. A row left without
+pivots is given back, and an L1 entry left without pivots is freed. Buckets and rows that the last commit made
+visible are freed when the transaction settles, and those first taken in the open transaction are freed at once.
+Such a delete rewrites the pivot's L2 row, and when that row is committed and its bank has no free row for the copy,
+the delete fails with ``TXN_TOO_LARGE``.
+
+A new bucket is taken at the lowest free L3 row of its family. An IPv4 bucket is taken in half 0 before half 1 of
+its row, and an IPv6 bucket takes both halves of its row. Rows and buckets taken by an aborted transaction are freed
+by the abort.
+
+IPv4/IPv6 split
+^^^^^^^^^^^^^^^
+
+L3 rows below the split row hold two IPv4 buckets each, one per half, and rows at or above it hold one IPv6 bucket.
+The split is 6,144 after reset, so every row holds IPv4 buckets and an IPv6 insert that needs a bucket fails with
+``TABLE_FULL`` until ``SET_SPLIT`` lowers it. ``SET_SPLIT`` with a value above 6,144 is answered ``BAD_COMMAND``.
+``SET_SPLIT`` moves the split when every row between the old and the new value is free in both halves, and
+otherwise answers ``TABLE_FULL`` and leaves the split unchanged. A row counts as used from the command that takes
+it until the settle or abort that frees it. Lookups address buckets by number and never read the split, so a move
+needs no commit. ``SET_SPLIT`` is not part of the open transaction and is not undone by an abort. Moving buckets
+out of the way of the split is not built in the current release.
+
+ACL tables
+----------
+
+The ACL holds rules of 160 or 320 bits. A rule has a width, a value, a mask, a 16-bit priority, a 16-bit rule ID
+and a 24-bit action. It matches a lookup key of its width when the key and the value agree in every bit that the
+mask sets. The bits of the value outside the mask are not stored. The lookup answer is the matching rule with the
+highest priority, the lower rule ID on equal priorities.
+
+Rules are kept in two places:
+
+* 32 banks of 64 rows of four slots, 8,192 slots in all. A slot holds a rule without its mask.
+* An overflow array of 256 entries, numbered 0 to 255. An entry holds a rule with its mask, and never moves.
+
+Banks are assigned to mask groups. There are 16 groups, numbered 0 to 15. A valid group has a width, a mask and at
+least one bank, and a bank belongs to at most one group. A rule belongs to a group when the group is valid and has
+the rule's width and mask. Such a rule is placed in a row of one of the group's banks, or in the overflow array when
+those rows are full. A rule that belongs to no group is placed in the overflow array. After reset no group is valid
+and no bank is assigned.
+
+Row hash
+~~~~~~~~
+
+Every bank has a 32-bit seed. The row of a rule in bank *b* is computed from its masked value (value AND mask) as
+follows.
+
+1. *c* = CRC-32C of the masked value, 20 bytes for a 160-bit rule and 40 bytes for a 320-bit rule. Byte 0 is the
+   most significant byte (bits 159:152 or bits 319:312), and bytes are taken in order 0, 1, 2 and so on. The CRC is
+   the one of `Hash function`_.
+2. *m* = mix(*c* XOR seed of bank *b*), where mix is steps 3 and 4 of `Hash function`_ (nibble table, then
+   *y* XOR rotl(*y*, 7) XOR rotl(*y*, 19)).
+3. row = *m*\ [5:0].
+
+A lookup key is hashed in the same way after it is masked with the group's mask, so a rule of the group can only
+be met in the row that its value hashes to.
+
+The seed of a bank is set when ``ACL_GROUP`` gives the bank to a group. The command carries a base seed *s*, and
+bank *b* of the command's bank mask gets the seed mix(*s* XOR (*b* × 0x9E3779B9 modulo 2\ :sup:`32`)). Banks of one
+group therefore have different seeds for any base seed, and two groups given the same base seed still have
+different seeds in every bank.
+
+Rule identity
+~~~~~~~~~~~~~
+
+A rule is identified by its width, its mask, its masked value and its rule ID. Priority and action are not part of
+the identity, so ``ACL_INSERT`` of a rule already present changes its priority and action. Two rules with the same
+match and different rule IDs are two rules.
+
+The block does not check that a rule ID is unique among rules with different matches, because that would take a
+search of every slot. Such rules are kept as separate rules. When two of them match a key with equal priority, the
+answer can be either one, so software must keep rule IDs unique if the answer's rule ID is to name one rule.
+
+Rule states
+~~~~~~~~~~~
+
+Every slot and overflow entry is empty, valid, pending-add or pending-delete, as for every table (see
+`Transactions and versions`_). Within the open transaction, a command sees the table as the transaction has made it
+so far:
+
+* A rule is present when it is valid or pending-add. A pending-delete rule is absent.
+* A slot or an overflow entry is free when it is empty and, for a slot, its word is not uncorrectable. A pending
+  slot of either kind is not free, so no command of the transaction reuses it before the commit.
+
+Rule placement
+~~~~~~~~~~~~~~
+
+A new copy of a rule is placed by this rule:
+
+1. When the rule belongs to a group, each bank of the group gives one candidate row, by the row hash. The candidate
+   row with the most free slots is taken, the lowest bank number on a tie, and the copy goes to its lowest free
+   slot.
+2. When the rule belongs to no group, or none of its candidate rows has a free slot, the copy goes to the
+   lowest-numbered free overflow entry.
+3. When the overflow array has no free entry either, the command fails: with ``TABLE_FULL`` when the rule belongs
+   to a group, with ``UNSUPPORTED_MASK`` when it does not.
+
+The record field ``acl_overflow`` of a lookup whose winning rule was placed in the overflow array is set. Rules never
+move once placed, so a model that applies this rule to every command can tell for each rule whether it is in the
+overflow array.
+
+ACL commands
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 10 66
+
+   * - Command
+     - Opcode
+     - Beats
+     - Format
+   * - ``ACL_INSERT``
+     - 0x30
+     - 8 or 12
+     - ``flags[0]`` wide, ``arg[15:0]`` rule ID, ``arg[31:16]`` priority. Beat 1 is {40 zero bits, action}. Then
+       the value and then the mask, each in 3 beats for a 160-bit rule (bits 63:0, bits 127:64,
+       {32 zero bits, bits 159:128}) or 5 beats for a 320-bit rule (bits 63:0, 127:64, 191:128, 255:192,
+       319:256).
+   * - ``ACL_DELETE``
+     - 0x31
+     - 8 or 12
+     - As ``ACL_INSERT``. Priority and action are ignored.
+   * - ``ACL_GROUP``
+     - 0x32
+     - 5 or 7
+     - ``flags[0]`` wide, ``arg[3:0]`` group. Beat 1 is {bank mask, base seed}, the bank mask in bits 63:32 with
+       bit *b* for bank *b*. Then the mask in 3 or 5 beats, as for ``ACL_INSERT``.
+
+Other flag bits and ``arg[31:4]`` of ``ACL_GROUP`` are ignored. A command is malformed, and answered
+``BAD_COMMAND``, when it has the wrong number of beats for its width or when a zero bit of beat 1 of ``ACL_INSERT``
+or ``ACL_DELETE``, or of the last value or mask beat of a 160-bit command, is set.
+
+``ACL_INSERT`` acts on the table as the open transaction sees it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Table holds the rule
+     - Outcome
+   * - No
+     - A new copy is placed as pending-add.
+   * - Valid, with the same priority and action
+     - ``OK``. Nothing is written, and the command needs no commit.
+   * - Valid, with another priority or action
+     - Modify. A new copy with the new priority and action is placed, and the old copy becomes pending-delete, in
+       one command. The old copy's slot is not free while the new copy is placed, so a modify can fail with
+       ``TABLE_FULL`` or ``UNSUPPORTED_MASK`` and then changes nothing.
+   * - Pending-add of the open transaction
+     - The pending-add is rewritten in place with the new priority and action. It stays invisible until the commit.
+
+``ACL_DELETE`` of a valid rule makes it pending-delete. ``ACL_DELETE`` of a pending-add of the open transaction
+empties its slot or entry, so an insert and a delete of one rule in one transaction leave the table as it was. A
+delete of a rule that is not present is answered ``NOT_FOUND``.
+
+``ACL_GROUP`` sets group *g* to the command's width and mask, takes away the banks that *g* had, and gives it the
+banks of the bank mask with their seeds. A bank mask of 0 makes the group invalid. The command is answered
+``BAD_COMMAND`` and changes nothing when:
+
+* a bank of the bank mask belongs to another group,
+* a bank of the bank mask, or a bank that *g* has, holds a rule in any state, or
+* the bank mask is not 0 and another valid group has the same width and mask.
+
+A bank holds a rule from the write of a pending-add into it until that slot is emptied by a delete, a settle or an
+abort. A slot that has become uncorrectable still counts, until an audit that scrubs the ACL table clears it. ``ACL_GROUP`` changes only banks that hold no rule, so it
+never changes a lookup answer. It takes effect when it is answered, needs no commit, does not raise the epoch and is
+not undone by ``ABORT``.
+
+Receipt codes
+~~~~~~~~~~~~~
+
+When more than one failure applies, the first in this order is reported. Every failure changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Code
+     - ACL commands
+   * - ``BAD_COMMAND``
+     - Malformed, or an ``ACL_GROUP`` that is refused.
+   * - ``UNCORRECTABLE``
+     - A slot of one of the rule's candidate rows is uncorrectable, whatever its use by the command. Rules that belong
+       to no group read no row and never fail in this way.
+   * - ``NOT_FOUND``
+     - ``ACL_DELETE`` of a rule that is not present.
+   * - ``TABLE_FULL``
+     - The rule belongs to a group, and its candidate rows and the overflow array have no free place.
+   * - ``UNSUPPORTED_MASK``
+     - The rule belongs to no group and the overflow array has no free entry.
+   * - ``TXN_TOO_LARGE``
+     - The rows that the command must log exceed the free rows of the transaction log.
+
+Row writes and the log
+~~~~~~~~~~~~~~~~~~~~~~
+
+A command writes at most two rows, in different banks, and at most two overflow entries. The row of the new copy and
+the row of the old copy of a modify are always different banks or the same row, which is then written once. Every
+row that receives a new pending slot is logged, one log row per bank row, so an ``ACL_INSERT`` logs at most two rows
+and an ``ACL_DELETE`` at most one. A rewrite in place or an emptied pending-add logs nothing, because the row was
+logged by the command that wrote the pending-add. Overflow entries are not logged. They settle and abort together at
+the end of the transaction.
+
+Settle and abort rewrite every pending slot of a logged row in one row write: settle turns pending-add into valid and
+pending-delete into empty, abort does the reverse. Uncorrectable slots are left as they are. A row logged twice in
+one transaction is rewritten once and then found settled. With error injection armed for the ACL table, the first of
+a command's row writes in bank order takes the injection.
+
+Bank assignment and capacity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software gives banks to its groups before it inserts rules, in proportion to the number of rules *r*\ :sub:`g` that
+it plans for each group *g*. Every group gets one bank first. Each of the remaining banks then goes, one at a time,
+to the group with the highest *r*\ :sub:`g` / *n*\ :sub:`g`, where *n*\ :sub:`g` is the number of banks it has so
+far, the lowest group on a tie. Which bank numbers a group gets does not matter. With *G* groups, this rule gives no
+group more than 4,096 / (33 − *G*) planned rules per bank when 4,096 rules are planned, so at most 240 per bank
+(94% of its slots) with 16 groups.
+
+With banks assigned by this rule, the ACL holds 4,096 rules for any division into 1 to 16 groups. The table below
+gives, for the project's layouts, the overflow entries in use after 4,096 rules and the number of rules placed at the
+first failure, when rules beyond 4,096 are added in the layout's proportions. It is measured by
+``make acl-placement``, which runs 10 rule sets for each of six variants of every layout (160-bit, 320-bit and mixed
+widths, each with random values and with runs of consecutive values in the lowest mask bits), and fails when a rule
+set misses 4,096 rules. The figures are the worst over the 60 rule sets of each line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 16 24
+
+   * - Layout (rules per group)
+     - Banks (groups × banks)
+     - Overflow in use at 4,096
+     - Rules at first failure
+   * - 1 group of 4,096
+     - 1 × 32
+     - 0
+     - 8,445
+   * - 2 groups of 2,048
+     - 2 × 16
+     - 0
+     - 8,426
+   * - 4 groups of 1,024
+     - 4 × 8
+     - 0
+     - 8,351
+   * - 8 groups of 512
+     - 8 × 4
+     - 0
+     - 8,132
+   * - 16 groups of 256
+     - 16 × 2
+     - 1
+     - 7,283
+   * - 15 of 200, 1 of 1,096
+     - 1 × 6, 11 × 2, 4 × 1
+     - 117
+     - 5,436
+   * - 2,048, 1,024, ..., 2, 1, 1 (13 groups)
+     - 1 × 12, 1 × 6, 1 × 3, 1 × 2, 9 × 1
+     - 9
+     - 6,314
+   * - 15 of 1, 1 of 4,081
+     - 1 × 17, 15 × 1
+     - 0
+     - 4,621
+   * - 15 of 241, 1 of 481
+     - 16 × 2
+     - 31
+     - 6,160
+   * - 12 random divisions into 16 groups
+     - from 1 × 4, 3 × 3, 7 × 2, 5 × 1 to 2 × 5, 2 × 4, 2 × 2, 10 × 1
+     - 49
+     - 6,037
+
+The same target also tries every layout of *k* groups of *s* rules and one group of the rest, for *k* from 1 to 15
+and *s* from 16 to 512 in steps of 16 (160-bit rules, one random rule set each). None misses 4,096 rules, and the
+most overflow entries in use is 102 (15 groups of 176 and one of 1,456).
+
+Single-bank groups fill the overflow array most, because a group with one bank is a one-choice table. The most loaded
+of them (15 groups of 200 rules with four groups left on one bank at 78% of its slots) uses less than half of the
+overflow array.
+
 Command stream
 --------------
 
@@ -526,35 +1314,44 @@ Commands are sequences of 64-bit beats on ``s_axis_cmd``, the last one marked by
    * - ``BEGIN``
      - 0x01
      - 1
-     - Open a transaction, ``flags[0]`` all-or-nothing. Not built in the current release.
+     - Opens a transaction, ``flags[0]`` all-or-nothing. Other flag bits and ``arg`` are ignored.
    * - ``COMMIT``
      - 0x02
      - 1
-     - Commit the open transaction. Not built in the current release.
+     - Commits the open transaction. ``flags`` and ``arg`` are ignored.
    * - ``ABORT``
      - 0x03
      - 1
-     - Abort the open transaction. Not built in the current release.
+     - Aborts the open transaction. ``flags`` and ``arg`` are ignored.
    * - ``LPM_INSERT``, ``LPM_DELETE``
      - 0x20, 0x21
      - 3
      - ``flags[0]`` IPv6, ``arg[15:0]`` next hop, ``arg[22:16]`` prefix length; beat 1 is {52 zero bits, VRF};
-       beat 2 is the address (IPv4 in bits 31:0). Not built in the current release.
-   * - ``ACL_INSERT``, ``ACL_DELETE``, ``ACL_GROUP``
-     - 0x30 to 0x32
-     - 
-     - Not built in the current release.
+       beat 2 is the address (IPv4 in bits 31:0). See `ALPM tables`_.
+   * - ``ACL_INSERT``, ``ACL_DELETE``
+     - 0x30, 0x31
+     - 8 or 12
+     - ``flags[0]`` wide, ``arg[15:0]`` rule ID, ``arg[31:16]`` priority. See `ACL commands`_.
+   * - ``ACL_GROUP``
+     - 0x32
+     - 5 or 7
+     - ``flags[0]`` wide, ``arg[3:0]`` group. See `ACL commands`_.
    * - ``REHASH``
      - 0x40
      - 1
      - ``flags[0]`` way (0 for A, 1 for B), ``arg`` the new seed. Other flag bits are ignored. See `Rehash`_.
-   * - ``SET_SPLIT``, ``AUDIT``
-     - 0x41, 0x42
+   * - ``SET_SPLIT``
+     - 0x41
+     - 1
+     - ``arg[12:0]`` the new split row. See `ALPM tables`_.
+   * - ``AUDIT``
+     - 0x42
      - 
      - Not built in the current release.
 
 A command is malformed when its opcode is not one listed as built, when it has fewer or more beats than its opcode
-and flags require, or when a zero-padding bit of a key beat is set. A malformed command changes nothing and is
+and flags require, or when a zero-padding bit of a key beat is set. A ``BEGIN``, ``COMMIT`` or ``ABORT`` of more than
+one beat is malformed. A malformed command changes nothing and is
 answered with ``BAD_COMMAND``, carrying the opcode and cookie of its beat 0. When a command has more beats than
 required, the block discards beats up to and including the next ``tlast`` and answers that whole run with one
 ``BAD_COMMAND`` receipt. A command whose ``tlast`` comes early is answered at that ``tlast``. Commands not built in the
@@ -646,24 +1443,190 @@ of the key's four candidate buckets fails with ``UNCORRECTABLE`` and changes not
 Transactions and versions
 -------------------------
 
-The committed epoch is a 16-bit register, 0 after reset, read as ``EPOCH``. It wraps from 0xFFFF to 0. In the
-current release every command is its own transaction. A command that changes a table is applied as follows:
+The committed epoch is a 16-bit register, 0 after reset, read as ``EPOCH``. It wraps from 0xFFFF to 0. Table
+changes are grouped in transactions. A transaction is opened by ``BEGIN``, collects the changes of the commands that
+follow it, and ends with ``COMMIT`` or ``ABORT``. A table command sent while no transaction is open is a transaction
+of its own, which is committed as soon as the command has been applied.
 
-1. Its changes are written as pending entries. A pending entry is invisible to lookups stamped with the current epoch.
-2. Commit: the epoch increments by one, at one clock edge. Lookups accepted from the next cycle on are stamped with
-   the new epoch and see every change of the command; lookups stamped earlier never see any of it.
-3. The block waits until no lookup stamped with the old epoch is left in the pipe, then turns the pending entries
-   into plain ones. This is invisible at the ports.
-4. The receipt is sent with ``code`` ``OK`` and the new epoch.
+A command that changes a table writes its changes as pending entries. A pending entry is invisible to every lookup
+stamped with the committed epoch, and visible to the later commands of its own transaction. Every table command
+applies completely or changes nothing, and gets its own receipt with its own code. The epoch does not move while a
+transaction is open, so every receipt of the transaction up to its ``COMMIT`` carries the committed epoch.
 
-A command that fails, or is malformed, changes nothing and does not raise the epoch. Its receipt carries the current
-epoch. No command starts before the previous one has finished step 3, so at most two epochs are ever in the pipe.
+A transaction is changed when one of its commands wrote to a table, even if a later command of the same transaction
+undid the write. Commands that fail, and an ``EM_INSERT`` that repeats an entry exactly, write nothing.
 
-Consequently a reference model can keep the table of each epoch: epoch *E* + 1 is epoch *E* with the one command whose
-receipt carries code ``OK`` and epoch *E* + 1 applied. Every result must equal a lookup in the table of
-``res_record.epoch``. A result's epoch is never lower than that of an earlier result.
+Commit
+~~~~~~
+
+The commit of a changed transaction proceeds as follows:
+
+1. The epoch increments by one, at one clock edge. Lookups accepted from the next cycle on are stamped with the new
+   epoch and see every change of the transaction. Lookups stamped earlier never see any of it.
+2. The block waits until no lookup stamped with the old epoch is left in the pipe (22 cycles).
+3. The pending entries are turned into plain ones. This is invisible at the ports.
+4. The receipt is sent with code ``OK`` and the new epoch.
+
+The commit of a transaction that is not changed is answered ``OK`` and leaves the epoch as it is.
+
+Abort
+~~~~~
+
+An abort removes every pending entry of the transaction, so the tables are left as the last commit left them. It
+does not wait for the pipe and does not move the epoch. ``ABORT`` is answered ``OK`` with the committed epoch.
+
+When ``BEGIN`` has ``flags[0]`` set, the transaction is all-or-nothing. If any command between its ``BEGIN`` and its
+``COMMIT`` is answered with a code other than ``OK``, a malformed command and a repeated ``BEGIN`` included, the
+``COMMIT`` aborts the transaction and is answered ``ABORTED`` with the committed epoch. Without the flag, a failed
+command loses only its own change, and the ``COMMIT`` commits the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 14 16 18
+
+   * - Command
+     - Condition
+     - Code
+     - Epoch in the receipt
+     - Effect
+   * - ``BEGIN``
+     - No transaction is open
+     - ``OK``
+     - committed
+     - Opens a transaction.
+   * - ``BEGIN``
+     - A transaction is open
+     - ``BAD_COMMAND``
+     - committed
+     - None.
+   * - ``COMMIT``
+     - The transaction is changed, and it is not an all-or-nothing transaction with a failed command
+     - ``OK``
+     - committed + 1
+     - Commits.
+   * - ``COMMIT``
+     - The transaction is not changed, and it is not an all-or-nothing transaction with a failed command
+     - ``OK``
+     - committed
+     - Closes the transaction.
+   * - ``COMMIT``
+     - All-or-nothing transaction with a failed command
+     - ``ABORTED``
+     - committed
+     - Aborts.
+   * - ``ABORT``
+     - A transaction is open
+     - ``OK``
+     - committed
+     - Aborts.
+   * - ``COMMIT``, ``ABORT``
+     - No transaction is open
+     - ``BAD_COMMAND``
+     - committed
+     - None.
+
+``COMMITS`` counts the epoch increments. ``ABORTS`` counts the aborts, those of ``ABORT`` and those of an aborted
+``COMMIT``. ``STATUS.txn_open`` is set from the ``BEGIN`` that opens a transaction until the ``COMMIT`` or ``ABORT``
+that ends it starts its work, before that command's receipt is sent. ``STATUS.busy`` is set while a command is received, runs or
+waits for its receipt, and is clear between the commands of an open transaction.
+
+No command, and no background step of a rehash, starts before the commit or abort of the previous transaction has
+finished step 3, so at most two epochs are ever in the pipe. Consequently a reference model can keep the table of
+each epoch: epoch *E* + 1 is epoch *E* with the changes of every command of the transaction whose ``COMMIT`` receipt
+carries epoch *E* + 1, applied in command order. A table command outside a transaction is such a transaction, and its
+own receipt carries epoch *E* + 1. Every result must equal a lookup in the table of ``res_record.epoch``. A result's
+epoch is never lower than that of an earlier result.
 
 The full protocol, with pending states, parity tags and the row-based settle, is described in :doc:`protocol`.
+
+Exact-match commands in a transaction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An exact-match command sees the table as the open transaction has left it. The keys that its earlier commands
+inserted are present with their new results, and the keys that they deleted are absent. `Placement`_ treats a slot or
+stash entry that holds a pending entry as taken, and such an entry is neither moved by a compaction nor picked as the
+victim of a cuckoo move.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command and state of the key
+     - Effect
+   * - ``EM_INSERT`` of a key that the transaction inserted
+     - The pending entry is rewritten in place with the new result and static flag. It stays invisible to lookups
+       until the commit. The insert needs no room and cannot fail with ``TABLE_FULL``.
+   * - ``EM_DELETE`` of a key that the transaction inserted
+     - The pending entry is emptied. Its slots or stash entry are free for the later commands of the transaction.
+   * - ``EM_DELETE`` of a committed key
+     - The entry becomes pending-delete. Lookups find it until the commit, and its slots stay taken until then.
+   * - ``EM_INSERT`` with a new result of a committed key
+     - A modify, as outside a transaction. The old copy becomes pending-delete and the new copy is placed.
+   * - ``EM_INSERT`` of a committed key that the transaction deleted
+     - The key is absent in the transaction, so the insert adds it as a new key. The new copy is placed by the
+       placement rule, and the pending-delete of the old copy stays.
+   * - ``EM_DELETE`` of a committed key that the transaction deleted
+     - ``NOT_FOUND``.
+
+An ``EM_INSERT`` that repeats the result and static flag of the key as the transaction sees it changes nothing and is
+answered ``OK``. ``EM_COUNT`` counts committed entries, so it changes only at a commit, by the number of keys that the
+transaction added less the number that it removed.
+
+Transaction log
+~~~~~~~~~~~~~~~
+
+The block keeps a log of the table rows that hold pending entries of the open transaction, so that the commit or the
+abort can rewrite them. The log holds 256 rows. Before a command writes anything, it checks that the rows it adds fit
+in the free part of the log. A command that does not fit is answered ``TXN_TOO_LARGE`` and changes nothing, and its
+transaction stays open. Every commit and abort empties the log.
+
+A row is counted once for each command that puts a pending-add or a pending-delete into it, even when an earlier
+command of the same transaction has already counted it. Stash entries take no log row. The exact-match commands need:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Outcome of the command
+     - Log rows
+   * - Delete of a committed entry in a bucket
+     - 1
+   * - Delete of a committed entry in the stash
+     - 0
+   * - Delete or rewrite of a pending entry of the transaction
+     - 0
+   * - Insert of a new key placed in a bucket without a chain
+     - 1
+   * - Insert of a new key placed in the stash, ``CUCKOO_BOUND`` at 0
+     - 0
+   * - Insert of a new key that finds no room in its buckets, ``CUCKOO_BOUND`` above 0
+     - 1 free row before the chain starts. The row is taken when the key ends in a bucket.
+   * - Modify of a committed entry
+     - 1 for each bucket row that holds the old or the new copy (0, 1 or 2)
+   * - A command that changes nothing or fails
+     - 0
+
+So the insert of a new key that finds no room is answered ``TXN_TOO_LARGE`` when the log is full and
+``CUCKOO_BOUND`` is above 0, even where the key would have gone to the stash. A command outside a transaction needs at
+most two rows and never exceeds the log.
+
+Row writes of a transaction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rewriting or emptying a pending entry in a bucket is one row write, ordered as the row of the old copy in
+`Row writes`_. At the commit, after the wait of step 2, and at an abort, the logged rows are written in log order, each
+while it still holds a pending slot. A row that is logged a second time has been written already and is not written
+again. With error injection armed, the first of these writes takes the injection. An uncorrectable slot is left as
+stored, its pending state included.
+
+Ordering with background work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rehash starts no row while a transaction is open. ``BEGIN``, like every command, starts at a row boundary of the
+rehash, so a row in progress finishes first. A ``REHASH`` sent inside a transaction is answered as outside one, and the
+first row of the rehash starts after the transaction has ended. A rehash that paused on a full row resumes at the
+commit of a transaction that holds an ``EM_DELETE`` answered ``OK``, and not at an abort. Writes to ``EM_SEED_A`` and
+``EM_SEED_B`` are ignored while a transaction is open.
 
 Registers
 ---------
@@ -755,6 +1718,36 @@ nothing. The slave handles one read and one write at a time, and accepts ``AW`` 
      - ``WIN_CTRL``
      - WO
      - Bits 31:30 operation (1 write profile row, 2 write range checker), bits 5:0 index. Reads return 0.
+   * - 0x0058
+     - ``AGING_CTRL``
+     - RW
+     - Bit 0 ``enable`` of the aging scan, reset 0. Bits 5:4 ``limit``, the age at which an entry is removed, 1 to 3,
+       reset 3. A limit of 0 is stored as 1. The scan does not step in this release (see `Hit and age bits`_).
+   * - 0x005C
+     - ``AGING_INTERVAL``
+     - RW
+     - Bits 31:0, the least number of cycles from the start of one scan step to the start of the next, reset
+       0x00010000. A pass has 8,256 steps, so the reset value gives a pass of at least 1.35 s at 400 MHz.
+   * - 0x0060
+     - ``AGING_STATUS``
+     - RO
+     - Bits 13:0 the next step: {bank, row} for 0 to 8,191, stash entry *i* for 8,192 + *i*. Bits 31:16 the number
+       of completed passes, wrapping.
+   * - 0x0064
+     - ``HIT_WIN_ADDR``
+     - RW
+     - Bits 12:0 a row as {bank, row} (bank in bits 12:10), bit 16 ``stash`` (then bits 5:0 select the stash entry).
+       A write starts a read of the hit and age bits of that row or entry.
+   * - 0x0068
+     - ``HIT_WIN_DATA``
+     - RO
+     - Bit 31 ``valid``, set when the read started by the last ``HIT_WIN_ADDR`` write has completed and cleared by
+       the write. Bits 11:0 the bits read, slot *s* in bits 3\ *s* + 2 : 3\ *s* with the hit bit lowest (a stash
+       entry in bits 2:0). The read waits for a cycle without a hit-bit update, like a scan step.
+   * - 0x006C
+     - ``LPM_SPLIT``
+     - RO
+     - Bits 12:0 the committed IPv4/IPv6 split row of L3, reset 6,144. Rows below it hold IPv4 buckets.
    * - 0x0080 + 4 *w*
      - ``WIN_DATA[w]``
      - RW
@@ -847,7 +1840,7 @@ queue, so a snapshot taken while the receipt queue is backpressured can count re
      - Aborted transactions.
    * - 19
      - ``AGED``
-     - Entries removed by the aging scan.
+     - Entries removed by the aging scan (none in this release).
    * - 20
      - ``MNT_STALLS``
      - Cycles in which a maintenance access waited for a table port.
@@ -886,9 +1879,18 @@ to whatever the write puts in that slot, changed or not. Arm clears itself when 
 Hit and age bits
 ~~~~~~~~~~~~~~~~
 
-Every EM slot and stash entry has a hit bit and a two-bit age, set by lookups that hit it. They are not visible at
-the ports in the current release. When the update engine places an entry, it clears that slot's bits, and a lookup
-hit that meets this clear in the same cycle is dropped and counted in ``HIT_DROPS``, whichever slot the hit names.
+Every EM slot and stash entry has a hit bit and a two-bit age. A lookup hit sets the hit bit of the entry and clears its
+age (both slots of a 144-bit entry). When the update engine places an entry, it clears that slot's bits, and a lookup hit that meets
+this clear in the same cycle is dropped and counted in ``HIT_DROPS``, whichever slot the hit names. A cuckoo move or a
+compaction leaves the bits as they are, and a rehash copy starts with clear bits.
+
+The bits of one row, or of one stash entry, can be read through ``HIT_WIN_ADDR`` and ``HIT_WIN_DATA``. Slot *s* of a
+row is in bits 3\ *s* + 2 : 3\ *s* of ``HIT_WIN_DATA``, the hit bit in bit 3\ *s* and the age above it. A stash entry
+is in bits 2:0. The read does not change the bits.
+
+The aging scan that ages these bits and removes idle entries is built as a unit with its registers (``AGING_CTRL``,
+``AGING_INTERVAL``, ``AGING_STATUS``), but the command path does not yet take its aged entries, so in this release the
+scan never steps, ``AGING_STATUS`` stays 0 and no ``AGED`` receipt is sent.
 
 Rules for parts not yet built
 -----------------------------
@@ -899,9 +1901,6 @@ with them.
 * When the audit clears an uncorrectable LPM route slot, the engine recomputes from the surviving routes every L2 and
   L1 default that could have come from that bucket, and publishes the cleared slot and the new defaults in one
   commit. A withdrawn or cleared route never forwards through a copied default.
-* The ACL holds 4,096 rules for any division of them into 1 to 16 groups, whatever the sizes of the groups.
-* A pending-add of the open transaction that a later command of the same transaction modifies or deletes is
-  rewritten in place or emptied, never turned into a pending-delete, so it stays invisible until the commit.
 * A cuckoo move copies the moving entry into a move-reserve stash entry before its old slot is overwritten, and the
   copy is freed one drain after the entry is written at its new slot, before the next command starts.
 
@@ -926,10 +1925,11 @@ Where requests meet
      - The command waits until the sweep has ended.
    * - An AXI4-Lite access in the first cycle after reset
      - Not accepted until the internal reset has released; then as stated in `Clock and reset`_.
-   * - A seed write and a command in progress
+   * - A seed write and a command in progress or an open transaction
      - The write is ignored.
    * - A command and a rehash row in progress
-     - The command starts when the row is finished. The rehash starts no row while a command is in progress.
+     - The command starts when the row is finished. The rehash starts no row while a command is in progress or a
+       transaction is open.
    * - A read and a write on AXI4-Lite in the same cycle
      - Both are served. A read of the register being written returns either the old or the new value.
    * - A lookup stream and the update engine's table accesses
