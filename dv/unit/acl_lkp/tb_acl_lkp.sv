@@ -811,11 +811,14 @@ module tb_acl_lkp;
     ecc_q.delete();
     next_rule_id = $urandom_range(0, 99);
     repeat (3) @(negedge clk);
+    check(!ecc_event.valid && ecc_fix_count == '0 && ecc_err_count == '0 && !ecc_fix_any && !ecc_err_any,
+          "ecc report idle in reset");
     rst_n = 1'b1;
     init_busy = 1'b1;
     for (int r = 0; r < InitRows; r++) begin
       init_row = InitRowW'(r);
       @(negedge clk);
+      check(!ecc_event.valid, "no ecc event during the init sweep");
     end
     init_busy = 1'b0;
     init_row  = '0;
