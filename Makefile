@@ -11,7 +11,7 @@ export TMPDIR ?= /tmp
 
 VERILATOR := verilator
 
-TB_SRC    := dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/model/kc_model.cpp
+TB_SRC    := $(wildcard dv/tb/*.cpp) dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 

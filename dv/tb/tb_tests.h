@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <initializer_list>
 #include <vector>
 
 #include "tb_env.h"
@@ -14,6 +15,12 @@ struct TestCase {
 };
 
 const std::vector<TestCase>& test_cases();
+
+// test files beside tb_tests.cpp add their cases at static initialisation:
+//   static const TestRegistrar reg{{"name", body, budget}, ...};
+struct TestRegistrar {
+  TestRegistrar(std::initializer_list<TestCase> cases);
+};
 
 // drains the block and compares the end state with the model
 void finish(Env& env);
