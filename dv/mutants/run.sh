@@ -42,7 +42,13 @@ mutate_one() {
     echo "$id NOBUILD"
     return
   fi
-  if (cd "$work" && timeout 900 $cmd >run.log 2>&1); then echo "$id SURVIVED"; else echo "$id KILLED"; fi
+  # a wall-clock time-out is not a kill; the testbench's cycle watchdog is
+  (cd "$work" && timeout 900 $cmd >run.log 2>&1)
+  case $? in
+    0) echo "$id SURVIVED" ;;
+    124) echo "$id TIMEOUT" ;;
+    *) echo "$id KILLED" ;;
+  esac
   rm -rf "$work/build"
 }
 export -f mutate_one
