@@ -524,6 +524,10 @@ void Model::reset() {
   undo_.clear();
   txn_ = Txn{};
   unpredicted_ = Unpredicted{};
+  em_work_ = Work{};
+  em_dirty_ = false;
+  em_delta_ = 0;
+  txn_transient_.clear();
 }
 
 void Model::set_profile(int index, const Profile& p) {
@@ -937,8 +941,9 @@ uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool i
     return kOk;
   }
 
-  // pending copies stay taken until the commit
-  const int taken = new_row >= 0 || chained;
+  // pending copies stay taken until the commit; a modify or a delete also logs the row of its old copy
+  int taken = new_row >= 0 || chained;
+  if (old_index >= 0) taken = (old_bucket_row >= 0) + (new_row >= 0 && new_row != old_bucket_row);
   log_fits(taken, taken, seen, true);
   if (new_row >= 0) {
     w.pending.insert(new_row * kSlots + p.slot);
@@ -952,6 +957,9 @@ uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool i
   trace_.writes = w.writes;
   trace_.settles = settles;
   injection_ = w.injection;
+  w.log_order.insert(w.log_order.end(), settles.begin(), settles.end());
+  txn_transient_.insert(txn_transient_.end(), w.before.begin(), w.before.end());
+  txn_transient_.insert(txn_transient_.end(), w.transient.begin(), w.transient.end());
   em_work_ = std::move(w);
   em_dirty_ = true;
   em_delta_ += delta;
@@ -979,6 +987,8 @@ uint8_t Model::em_pending_command(Work& w, bool insert, int old_index, const Slo
   }
   trace_.writes = w.writes;
   injection_ = w.injection;
+  txn_transient_.insert(txn_transient_.end(), w.before.begin(), w.before.end());
+  txn_transient_.insert(txn_transient_.end(), w.transient.begin(), w.transient.end());
   em_work_ = std::move(w);
   em_dirty_ = true;
   txn_.changed = true;
@@ -1090,6 +1100,14 @@ std::array<std::vector<Model::RowErr>, 4> Model::row_states(const View& v, uint6
     for (const EpochLog* log : {log_of(number), log_of(number + 1)}) {
       if (!log) continue;
       for (auto& [row, errs] : log->transient) {
+        if (row == v.rows[b] && std::find(states[b].begin(), states[b].end(), errs) == states[b].end()) {
+          states[b].push_back(errs);
+        }
+      }
+    }
+    // rows written by the open transaction hold their new codewords before its commit
+    if (number == current_) {
+      for (auto& [row, errs] : txn_transient_) {
         if (row == v.rows[b] && std::find(states[b].begin(), states[b].end(), errs) == states[b].end()) {
           states[b].push_back(errs);
         }
@@ -1754,12 +1772,44 @@ uint8_t Model::txn_command(uint8_t opcode, const std::vector<uint64_t>& beats) {
   return code;
 }
 
+// the commit or abort rewrites the logged rows in log order, each while it still holds a pending slot
+// of the transaction; correctable slots are written back corrected and the first write takes an armed injection
+void Model::settle_txn_rows() {
+  std::set<int> rows;
+  for (int index : em_work_.pending)
+    if (index < kTableSlots) rows.insert(index / kSlots);
+  for (int index : em_work_.held)
+    if (index < kTableSlots) rows.insert(index / kSlots);
+  std::set<int> written;
+  for (int row : em_work_.log_order) {
+    if (!rows.count(row) || !written.insert(row).second) continue;
+    const bool inject = injection_.armed && injection_.table == 0;
+    RowErr errs{};
+    for (int s = 0; s < kSlots; ++s) {
+      Slot v = at(em_work_, row * kSlots + s);
+      if (v.err == kCorrectable && settle_corrects) v.err = kClean;
+      if (inject && injection_.slot == s && v.err != kBroken) {
+        auto in_word = [](int bit) { return bit >= 0 && bit < kCodewordBits; };
+        int flips = in_word(injection_.bit_a);
+        if (injection_.double_bit && in_word(injection_.bit_b))
+          flips += in_word(injection_.bit_a) && injection_.bit_a == injection_.bit_b ? -1 : 1;
+        v.err = flips == 0 ? kClean : flips == 1 ? kCorrectable : kBroken;
+      }
+      errs[s] = v.err;
+      em_work_.next[row * kSlots + s] = v;
+    }
+    if (inject) injection_.armed = false;
+    txn_transient_.push_back({row, errs});
+  }
+}
+
 // the open changes become the next epoch, or vanish when there are none
 void Model::close_epoch() {
   if (txn_.changed) {
     ++current_;
     EpochLog log{current_, {}, {}};
     if (em_dirty_) {
+      settle_txn_rows();
       for (auto& [index, v] : em_work_.next) {
         Slot& slot = index < kTableSlots ? slots_[index] : stash_[index - kTableSlots];
         log.undo.push_back({index, slot});
@@ -1767,6 +1817,7 @@ void Model::close_epoch() {
       }
       count_ += em_delta_;
     }
+    log.transient = std::move(txn_transient_);
     history_.push_back(std::move(log));
     if (!pending_.empty()) {
       pending_.number = current_;
@@ -1780,6 +1831,7 @@ void Model::close_epoch() {
   acl_release_.clear();
   acl_rollback_.clear();
   acl_added_.clear();
+  txn_transient_.clear();
   em_work_ = Work{};
   em_dirty_ = false;
   em_delta_ = 0;
@@ -1802,8 +1854,18 @@ void Model::drop_pending() {
       acl_.erase(id);
   }
   // moves made by the transaction's chains stay, its new copies go and its old copies come back
+  if (em_dirty_) settle_txn_rows();
+  if (!history_.empty()) {
+    auto& last = history_.back().transient;
+    last.insert(last.end(), txn_transient_.begin(), txn_transient_.end());
+  }
+  txn_transient_.clear();
   for (auto& [index, v] : em_work_.next) {
-    if (em_work_.held.count(index)) continue;
+    // an old copy comes back with the codeword state its row write left
+    if (em_work_.held.count(index)) {
+      if (index < kTableSlots) slots_[index].err = v.err;
+      continue;
+    }
     Slot& slot = index < kTableSlots ? slots_[index] : stash_[index - kTableSlots];
     if (em_work_.pending.count(index)) {
       const uint8_t err = v.err;

@@ -291,6 +291,8 @@ class Model {
                     const std::vector<EmKey>& moving = {}) const;
   uint16_t epoch() const { return static_cast<uint16_t>(current_); }
   bool txn_open() const { return txn_.open; }
+  // rows of the transaction log in use, lowest and highest that the commands so far allow
+  std::pair<int, int> log_rows() const { return {txn_.log_low, txn_.log_high}; }
   // a command whose outcome the model can only accept from the receipt
   bool needs_receipt(const std::vector<uint64_t>& beats) const;
   OpenChoices choices;
@@ -363,6 +365,8 @@ class Model {
     std::vector<std::pair<int, RowErr>> before;
     std::vector<int> writes;
     Injection injection;
+    // rows of the transaction log in the order they were logged
+    std::vector<int> log_order;
   };
   struct Victim {
     int row = -1;
@@ -440,6 +444,7 @@ class Model {
   void set_rule(const AclId& id, const std::optional<AclEntry>& entry);
   void close_epoch();
   void drop_pending();
+  void settle_txn_rows();
   int group_of(bool wide, const Bits& mask) const;
   int place_rule(bool wide, const Bits& mask, const Bits& value) const;
   void release(int place);
@@ -463,6 +468,8 @@ class Model {
   Work em_work_;
   bool em_dirty_ = false;
   long em_delta_ = 0;
+  // codeword states of the rows the open transaction has written, in write order
+  std::vector<std::pair<int, RowErr>> txn_transient_;
 
   // logical table once placement is unknown: key with its width byte first
   using LooseKey = std::array<uint8_t, 19>;

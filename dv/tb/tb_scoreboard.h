@@ -352,6 +352,11 @@ class Scoreboard {
       if (!message.empty())
         throw TestFail("result differs from the model: " + message + " (" + p.where + ", got " +
                        kc::to_string(p.got) + ")");
+      if (track_ecc_ && !p.init_miss) {
+        const auto counts = model_.lookup_ecc_counts(p.f.lookup.pv, p.f.lookup.profile, p.got.epoch);
+        tally_.ecc_corrected += counts.first;
+        tally_.ecc_uncorrectable += counts.second;
+      }
     }
   }
 
@@ -522,7 +527,8 @@ class Scoreboard {
     if (got.em_err) ++stats_.em_errors;
     if (got.lpm_hit) ++tally_.lpm_hits;
     if (got.acl_hit) ++tally_.acl_hits;
-    if (track_ecc_ && !got.init_miss) {
+    // a parked result is counted when its epoch is committed in the model
+    if (track_ecc_ && !got.init_miss && parked_.empty()) {
       const auto counts = model_.lookup_ecc_counts(f.lookup.pv, f.lookup.profile, got.epoch);
       tally_.ecc_corrected += counts.first;
       tally_.ecc_uncorrectable += counts.second;
