@@ -320,28 +320,7 @@ error interrupt status and the error log but are not counted. The error log even
 (``TBL_L2``, ``TBL_L3`` or ``TBL_VRF``), the bank (L2 bank 0 to 3, L3 half 0 or 1, 0 for the VRF table), the row and
 the slot.
 
-Error injection into an ALPM table takes the table's own codeword width and slot count:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 20 40
-
-   * - Table
-     - Slots
-     - Bit positions
-     - Note
-   * - L2
-     - 0 to 15
-     - 0 to 123
-     - first L2 bank to write takes the arm
-   * - L3
-     - 0 to 15
-     - 0 to 64
-     - first L3 half to write takes the arm
-   * - VRF
-     - 0 and 1
-     - 0 to 42
-     - a slot above 1 flips nothing but still takes the arm
+Errors are injected into the ALPM tables as into the others (see `Error injection`_).
 
 Checking LPM answers
 ^^^^^^^^^^^^^^^^^^^^
@@ -478,8 +457,7 @@ uncorrectable slot is treated as empty and sets ``acl_err``, even when another r
 The ECC counters count the slots that ACL lookups read: each lookup adds the number of corrected and of
 uncorrectable slots in the rows it read (up to 128 slots per lookup). Maintenance reads and writes by the update
 engine raise the ECC status flags and may be logged, but are not counted. The logged event names table ``TBL_ACL``,
-the bank (0 to 31), the row (0 to 63) and the slot (0 to 3). Error injection with table ``TBL_ACL`` acts on the next
-maintenance write to any ACL bank, the lowest bank first when several write in the same cycle.
+the bank (0 to 31), the row (0 to 63) and the slot (0 to 3).
 
 The overflow array is held in flops without ECC.
 
@@ -1709,7 +1687,7 @@ nothing. The slave handles one read and one write at a time, and accepts ``AW`` 
    * - 0x0040
      - ``ERR_INJ_CTRL``
      - RW
-     - Bit 0 arm, bits 7:4 table (0 EM), bits 11:8 slot, bit 12 double. Arm clears itself when the injection is made.
+     - Bit 0 arm, bits 7:4 table, bits 11:8 slot, bit 12 double. See `Error injection`_.
    * - 0x0044
      - ``ERR_INJ_BITS``
      - RW
@@ -1869,12 +1847,43 @@ neither be inserted nor deleted.
 Error injection
 ~~~~~~~~~~~~~~~
 
-Writing ``ERR_INJ_CTRL`` with arm set makes the next row write of the update engine to the chosen table (in the order
-given in `Table capacity`_) flip one bit
-(``double`` clear) or two bits (``double`` set) of the chosen slot's codeword as it is written. Bit positions run from
-0 to 110 for an EM slot, and a position beyond the codeword flips nothing. Two equal positions cancel. A slot number
-above 3 flips nothing in an EM row, but the write still takes the arm. The flip applies
-to whatever the write puts in that slot, changed or not. Arm clears itself when the write is made.
+Writing ``ERR_INJ_CTRL`` with arm set makes the next row write to the chosen table flip one bit (``double`` clear)
+or two bits (``double`` set) of the chosen slot's codeword as it is written. The write can be made by a command, a
+settle or abort, a rehash or a scrub, and it can go to any bank of the table. When writes to several banks of the
+table complete in the same cycle, the lowest-numbered bank (or L3 half) takes the injection. The flip applies to
+whatever the write puts in that slot, changed or not. Arm clears itself when the write is made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 34 30
+
+   * - ``table``
+     - Table
+     - Slot numbers
+     - Codeword bits
+   * - 0
+     - EM
+     - 0 to 3
+     - 111
+   * - 1
+     - L2
+     - 0 to 15, the pivot
+     - 131
+   * - 2
+     - L3
+     - 0 to 15, in the written half
+     - 66
+   * - 3
+     - VRF defaults
+     - 0 IPv4, 1 IPv6
+     - 43
+   * - 4
+     - ACL
+     - 0 to 3
+     - 390
+
+A bit position beyond the codeword flips nothing, and two equal positions cancel. A slot number beyond the row flips
+nothing, but the write still takes the arm. Other table numbers arm nothing that a write takes.
 
 Hit and age bits
 ~~~~~~~~~~~~~~~~
