@@ -57,12 +57,10 @@ module kc_tmem
   localparam logic [InitRowW-1:0] InitRowLast = InitRowW'(INIT_SWEEP_ROWS - 1);
   localparam int EmSlotCountW = $clog2(EM_SLOTS + 1);
   localparam int EccCountW = $bits(tmem_host_ecc_corrected_count);
-  localparam logic [EccCountW-1:0] EccCountMax = '1;
 
   // one event source per em bank port, then the alpm and acl wrappers
   localparam int EmSrcN = 2 * EM_BANKS;
   localparam int EccSrcN = EmSrcN + 2;
-  localparam int EccSumW = EccCountW + $clog2(EccSrcN);
 
   logic                             init_busy_q;
   logic          [    InitRowW-1:0] init_row_q;
@@ -80,11 +78,8 @@ module kc_tmem
   logic          [   EccCountW-1:0] ecc_src_fix_count[EccSrcN];
   logic          [   EccCountW-1:0] ecc_src_err_count[EccSrcN];
   kc_ecc_event_t                    ecc_src_event    [EccSrcN];
-  logic          [     EccSumW-1:0] ecc_fix_sum;
-  logic          [     EccSumW-1:0] ecc_err_sum;
-  kc_ecc_event_t                    ecc_pick;
-  logic                             ecc_fix_any;
-  logic                             ecc_err_any;
+  logic                             ecc_wrap_fix_any;
+  logic                             ecc_wrap_err_any;
 
   // init sweep
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,53 +228,34 @@ module kc_tmem
   assign ecc_src_err_count[EmSrcN+1] = acl_tmem_ecc_err_count;
   assign ecc_src_event[EmSrcN+1] = acl_tmem_ecc_event;
 
-  // counters see lookup reads only, the irq sees every read
-  always_comb begin
-    ecc_fix_sum = '0;
-    ecc_err_sum = '0;
-    ecc_fix_any = lpm_tmem_ecc_fix_any || acl_tmem_ecc_fix_any;
-    ecc_err_any = lpm_tmem_ecc_err_any || acl_tmem_ecc_err_any;
-    for (int src = 0; src < EccSrcN; src++) begin
-      if ((src % 2 == 0) || (src >= EmSrcN)) begin
-        ecc_fix_sum = ecc_fix_sum + EccSumW'(ecc_src_fix_count[src]);
-        ecc_err_sum = ecc_err_sum + EccSumW'(ecc_src_err_count[src]);
-      end
-      ecc_fix_any = ecc_fix_any || (ecc_src_fix_count[src] != '0);
-      ecc_err_any = ecc_err_any || (ecc_src_err_count[src] != '0);
-    end
-  end
+  // ecc report
+  assign ecc_wrap_fix_any = lpm_tmem_ecc_fix_any || acl_tmem_ecc_fix_any;
+  assign ecc_wrap_err_any = lpm_tmem_ecc_err_any || acl_tmem_ecc_err_any;
 
-  // logged event, uncorrectable first, then the lowest source
-  always_comb begin
-    ecc_pick = '0;
-    for (int src = EccSrcN - 1; src >= 0; src--) begin
-      if (ecc_src_event[src].valid && !ecc_src_event[src].uncorrectable) begin
-        ecc_pick = ecc_src_event[src];
-      end
-    end
-    for (int src = EccSrcN - 1; src >= 0; src--) begin
-      if (ecc_src_event[src].uncorrectable) begin
-        ecc_pick = ecc_src_event[src];
-      end
-    end
-  end
+  kc_tmem_ecc_rpt #(
+      .BANK_SRC_N (EmSrcN),
+      .WRAP_SRC_N (EccSrcN - EmSrcN),
+      .SRC_COUNT_W(EccCountW),
+      .COUNT_W    (EccCountW)
+  ) u_ecc_rpt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .src_fix_count(ecc_src_fix_count),
+      .src_err_count(ecc_src_err_count),
+      .src_event    (ecc_src_event),
+      .wrap_fix_any (ecc_wrap_fix_any),
+      .wrap_err_any (ecc_wrap_err_any),
+      .rpt_fix_count(tmem_host_ecc_corrected_count),
+      .rpt_err_count(tmem_host_ecc_uncorrectable_count),
+      .rpt_fix_any  (tmem_host_ecc_corr_any),
+      .rpt_err_any  (tmem_host_ecc_uncorr_any),
+      .rpt_event    (tmem_host_ecc_event)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tmem_host_ecc_corrected_count     <= '0;
-      tmem_host_ecc_uncorrectable_count <= '0;
-      tmem_host_ecc_event               <= '0;
-      tmem_host_ecc_corr_any            <= 1'b0;
-      tmem_host_ecc_uncorr_any          <= 1'b0;
-      tmem_host_mnt_stall               <= 1'b0;
+      tmem_host_mnt_stall <= 1'b0;
     end else begin
-      tmem_host_ecc_corr_any <= ecc_fix_any;
-      tmem_host_ecc_uncorr_any <= ecc_err_any;
-      tmem_host_ecc_corrected_count <= (ecc_fix_sum > EccSumW'(EccCountMax))
-          ? EccCountMax : EccCountW'(ecc_fix_sum);
-      tmem_host_ecc_uncorrectable_count <= (ecc_err_sum > EccSumW'(EccCountMax))
-          ? EccCountMax : EccCountW'(ecc_err_sum);
-      tmem_host_ecc_event <= ecc_pick;
       tmem_host_mnt_stall <= (|em_mnt_stall) || lpm_tmem_mnt_stall || acl_tmem_mnt_stall;
     end
   end

@@ -43,9 +43,7 @@ module kc_tmem_acl
 
   localparam int SlotCountW = $clog2(ACL_SLOTS + 1);
   localparam int EccCountW = $bits(ecc_fix_count);
-  localparam logic [EccCountW-1:0] EccCountMax = '1;
   localparam int EccSrcN = 2 * ACL_BANKS;
-  localparam int EccSumW = SlotCountW + $clog2(ACL_BANKS);
 
   logic          [    ACL_BANKS-1:0] bank_inj_ready;
   logic          [    ACL_BANKS-1:0] bank_inj_valid;
@@ -58,11 +56,6 @@ module kc_tmem_acl
   logic          [   SlotCountW-1:0] src_fix_count  [EccSrcN];
   logic          [   SlotCountW-1:0] src_err_count  [EccSrcN];
   kc_ecc_event_t                     src_event      [EccSrcN];
-  logic          [      EccSumW-1:0] lkp_fix_sum;
-  logic          [      EccSumW-1:0] lkp_err_sum;
-  logic                              src_fix_any;
-  logic                              src_err_any;
-  kc_ecc_event_t                     src_pick;
 
   // error injection
   assign inj_offer = host_tmem_err_inj.arm && (host_tmem_err_inj.table_id == TBL_ACL) && !inj_hold;
@@ -168,51 +161,31 @@ module kc_tmem_acl
     assign src_event[2*b+1] = mnt_event;
   end
 
-  // counts see lookup reads only, the flags see every read
-  always_comb begin
-    lkp_fix_sum = '0;
-    lkp_err_sum = '0;
-    src_fix_any = 1'b0;
-    src_err_any = 1'b0;
-    for (int src = 0; src < EccSrcN; src++) begin
-      if (src % 2 == 0) begin
-        lkp_fix_sum = lkp_fix_sum + EccSumW'(src_fix_count[src]);
-        lkp_err_sum = lkp_err_sum + EccSumW'(src_err_count[src]);
-      end
-      src_fix_any = src_fix_any || (src_fix_count[src] != '0);
-      src_err_any = src_err_any || (src_err_count[src] != '0);
-    end
-  end
-
-  // uncorrectable first, then the lowest source
-  always_comb begin
-    src_pick = '0;
-    for (int src = EccSrcN - 1; src >= 0; src--) begin
-      if (src_event[src].valid && !src_event[src].uncorrectable) begin
-        src_pick = src_event[src];
-      end
-    end
-    for (int src = EccSrcN - 1; src >= 0; src--) begin
-      if (src_event[src].uncorrectable) begin
-        src_pick = src_event[src];
-      end
-    end
-  end
+  // ecc report
+  kc_tmem_ecc_rpt #(
+      .BANK_SRC_N (EccSrcN),
+      .WRAP_SRC_N (0),
+      .SRC_COUNT_W(SlotCountW),
+      .COUNT_W    (EccCountW)
+  ) u_ecc_rpt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .src_fix_count(src_fix_count),
+      .src_err_count(src_err_count),
+      .src_event    (src_event),
+      .wrap_fix_any (1'b0),
+      .wrap_err_any (1'b0),
+      .rpt_fix_count(ecc_fix_count),
+      .rpt_err_count(ecc_err_count),
+      .rpt_fix_any  (ecc_fix_any),
+      .rpt_err_any  (ecc_err_any),
+      .rpt_event    (ecc_event)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_fix_count <= '0;
-      ecc_err_count <= '0;
-      ecc_fix_any   <= 1'b0;
-      ecc_err_any   <= 1'b0;
-      ecc_event     <= '0;
-      mnt_stall     <= 1'b0;
+      mnt_stall <= 1'b0;
     end else begin
-      ecc_fix_count <= (lkp_fix_sum > EccSumW'(EccCountMax)) ? EccCountMax : EccCountW'(lkp_fix_sum);
-      ecc_err_count <= (lkp_err_sum > EccSumW'(EccCountMax)) ? EccCountMax : EccCountW'(lkp_err_sum);
-      ecc_fix_any <= src_fix_any;
-      ecc_err_any <= src_err_any;
-      ecc_event <= src_pick;
       mnt_stall <= |bank_mnt_stall;
     end
   end

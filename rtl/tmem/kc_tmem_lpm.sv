@@ -80,14 +80,12 @@ module kc_tmem_lpm
   localparam int VrfCountW = $clog2(VRF_FAMILIES + 1);
   localparam int VrfSlotIdxW = $clog2(VRF_FAMILIES);
   localparam int EccCountW = $bits(ecc_fix_count);
-  localparam logic [EccCountW-1:0] EccCountMax = '1;
 
   // lookup and maintenance source of every bank, l2 banks first, then l3 halves, then the vrf bank
   localparam int L3SrcBase = 2 * L2_BANKS;
   localparam int VrfSrcBase = L3SrcBase + 2 * L3_HALVES;
   localparam int EccSrcN = VrfSrcBase + 2;
   localparam int SrcCountW = L2CountW;
-  localparam int EccSumW = SrcCountW + $clog2(EccSrcN);
 
   // flips of one injection in a codeword of cw_w bits, none for a slot the table lacks
   function automatic logic [InjMaskW-1:0] inj_flips(
@@ -126,11 +124,6 @@ module kc_tmem_lpm
   logic          [    SrcCountW-1:0] ecc_src_fix_count[EccSrcN];
   logic          [    SrcCountW-1:0] ecc_src_err_count[EccSrcN];
   kc_ecc_event_t                     ecc_src_event    [EccSrcN];
-  logic          [      EccSumW-1:0] ecc_fix_sum;
-  logic          [      EccSumW-1:0] ecc_err_sum;
-  logic                              ecc_fix_seen;
-  logic                              ecc_err_seen;
-  kc_ecc_event_t                     ecc_pick;
 
   // error injection
   // each table offers the arm to its first ready bank, and the table id selects one table at most
@@ -431,52 +424,31 @@ module kc_tmem_lpm
   assign ecc_src_err_count[VrfSrcBase+1] = SrcCountW'(vrf_mnt_ecc_err_count);
   assign ecc_src_event[VrfSrcBase+1] = vrf_mnt_event;
 
-  // counters see lookup reads only, the any flags see every read
-  always_comb begin
-    ecc_fix_sum  = '0;
-    ecc_err_sum  = '0;
-    ecc_fix_seen = 1'b0;
-    ecc_err_seen = 1'b0;
-    for (int src = 0; src < EccSrcN; src++) begin
-      if (src % 2 == 0) begin
-        ecc_fix_sum = ecc_fix_sum + EccSumW'(ecc_src_fix_count[src]);
-        ecc_err_sum = ecc_err_sum + EccSumW'(ecc_src_err_count[src]);
-      end
-      ecc_fix_seen = ecc_fix_seen || (ecc_src_fix_count[src] != '0);
-      ecc_err_seen = ecc_err_seen || (ecc_src_err_count[src] != '0);
-    end
-  end
-
-  // logged event, uncorrectable first, then the lowest source
-  always_comb begin
-    ecc_pick = '0;
-    for (int src = EccSrcN - 1; src >= 0; src--) begin
-      if (ecc_src_event[src].valid && !ecc_src_event[src].uncorrectable) begin
-        ecc_pick = ecc_src_event[src];
-      end
-    end
-    for (int src = EccSrcN - 1; src >= 0; src--) begin
-      if (ecc_src_event[src].uncorrectable) begin
-        ecc_pick = ecc_src_event[src];
-      end
-    end
-  end
-
   // summary register, merged by the table memory one cycle after the em banks
+  kc_tmem_ecc_rpt #(
+      .BANK_SRC_N (EccSrcN),
+      .WRAP_SRC_N (0),
+      .SRC_COUNT_W(SrcCountW),
+      .COUNT_W    (EccCountW)
+  ) u_ecc_rpt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .src_fix_count(ecc_src_fix_count),
+      .src_err_count(ecc_src_err_count),
+      .src_event    (ecc_src_event),
+      .wrap_fix_any (1'b0),
+      .wrap_err_any (1'b0),
+      .rpt_fix_count(ecc_fix_count),
+      .rpt_err_count(ecc_err_count),
+      .rpt_fix_any  (ecc_fix_any),
+      .rpt_err_any  (ecc_err_any),
+      .rpt_event    (ecc_event)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_fix_count <= '0;
-      ecc_err_count <= '0;
-      ecc_fix_any   <= 1'b0;
-      ecc_err_any   <= 1'b0;
-      ecc_event     <= '0;
-      mnt_stall     <= 1'b0;
+      mnt_stall <= 1'b0;
     end else begin
-      ecc_fix_count <= (ecc_fix_sum > EccSumW'(EccCountMax)) ? EccCountMax : EccCountW'(ecc_fix_sum);
-      ecc_err_count <= (ecc_err_sum > EccSumW'(EccCountMax)) ? EccCountMax : EccCountW'(ecc_err_sum);
-      ecc_fix_any <= ecc_fix_seen;
-      ecc_err_any <= ecc_err_seen;
-      ecc_event <= ecc_pick;
       mnt_stall <= (|l2_mnt_stall) || (|l3_mnt_stall) || vrf_mnt_stall;
     end
   end

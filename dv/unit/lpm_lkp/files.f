@@ -5,6 +5,7 @@ rtl/common/kc_sram_sp.sv
 rtl/common/kc_secded_enc.sv
 rtl/common/kc_secded_dec.sv
 rtl/tmem/kc_tmem_bank.sv
+rtl/tmem/kc_tmem_ecc_rpt.sv
 rtl/tmem/kc_tmem_lpm.sv
 rtl/lpm/kc_lpm_pick.sv
 rtl/lpm/kc_lpm_l1.sv

@@ -5,6 +5,7 @@ rtl/common/kc_sram_sp.sv
 rtl/common/kc_secded_enc.sv
 rtl/common/kc_secded_dec.sv
 rtl/tmem/kc_tmem_bank.sv
+rtl/tmem/kc_tmem_ecc_rpt.sv
 rtl/tmem/kc_tmem_acl.sv
 rtl/acl/kc_acl_crc.sv
 rtl/acl/kc_acl_ovf.sv
