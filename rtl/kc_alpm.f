@@ -8,6 +8,7 @@ rtl/common/kc_secded_enc.sv
 rtl/common/kc_secded_dec.sv
 rtl/common/kc_fifo.sv
 rtl/tmem/kc_tmem_bank.sv
+rtl/tmem/kc_tmem_ecc_rpt.sv
 rtl/tmem/kc_tmem.sv
 rtl/tmem/kc_tmem_lpm.sv
 rtl/tmem/kc_tmem_acl.sv
@@ -40,6 +41,7 @@ rtl/upd/kc_upd_em.sv
 rtl/upd/kc_upd_rehash.sv
 rtl/upd/kc_upd_cmd.sv
 rtl/upd/kc_upd_txn.sv
+rtl/upd/kc_upd_aged.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/upd/kc_upd_lpm_port.sv
 rtl/upd/kc_upd_lpm_alloc.sv
@@ -53,6 +55,12 @@ rtl/upd/kc_upd_acl_find.sv
 rtl/upd/kc_upd_acl_rows.sv
 rtl/upd/kc_upd_acl_settle.sv
 rtl/upd/kc_upd_acl.sv
+rtl/upd/kc_upd_audit_pkg.sv
+rtl/upd/kc_upd_audit_crc.sv
+rtl/upd/kc_upd_audit_digest.sv
+rtl/upd/kc_upd_audit.sv
+rtl/upd/kc_upd_audit_mux_bank.sv
+rtl/upd/kc_upd_audit_mux.sv
 rtl/upd/kc_upd_scan.sv
 rtl/host/kc_host_cmd.sv
 rtl/host/kc_host_regs_cnt.sv

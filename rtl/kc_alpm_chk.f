@@ -18,6 +18,9 @@ rtl/chk/kc_upd_lpm_alloc_chk.sv
 rtl/chk/kc_upd_lpm_bind.sv
 rtl/chk/kc_upd_acl_chk.sv
 rtl/chk/kc_upd_acl_bind.sv
+rtl/chk/kc_upd_audit_chk.sv
+rtl/chk/kc_upd_audit_mux_chk.sv
+rtl/chk/kc_upd_audit_bind.sv
 rtl/chk/kc_host_regs_chk.sv
 rtl/chk/kc_host_cmd_chk.sv
 rtl/chk/kc_host_bind.sv

@@ -12,7 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_upd_*_mnt_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_upd_*_mnt_rraw*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*l1_lpm_idx_s9*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_acl_lkp_fix_s9*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*scan_ctrl_aged_*"
 
 // the encoder and decoder each keep their own copy of the position map, and a 16-slot bank instantiates both
 lint_off -rule VARHIDDEN -file "*rtl/common/kc_secded_enc.sv" -match "*data_position*"

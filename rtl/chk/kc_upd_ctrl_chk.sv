@@ -9,6 +9,7 @@ module kc_upd_ctrl_chk
     input logic tmem_all_init_done,
     input logic lpm_present,
     input logic acl_present,
+    input logic audit_present,
 
     input logic                   cmd_upd_valid,
     input logic                   cmd_upd_ready,
@@ -34,6 +35,7 @@ module kc_upd_ctrl_chk
 
     input logic                                             ctrl_lpm_start,
     input logic                                             ctrl_acl_start,
+    input logic                                             ctrl_audit_start,
     input kc_cmd_hdr_t                                      ctrl_all_hdr,
     input logic        [CMD_BEATS_MAX-1:0][AXIS_DATA_W-1:0] ctrl_all_beats,
     input logic        [  LOG_SPACE_W-1:0]                  ctrl_all_log_space,
@@ -49,6 +51,11 @@ module kc_upd_ctrl_chk
     input logic [RCODE_N-1:0] upd_host_receipt_code,
     input logic               upd_host_commit,
     input logic               upd_host_abort,
+    input logic               upd_host_aged,
+
+    input logic ctrl_scan_idle,
+    input logic scan_ctrl_aged_valid,
+    input logic ctrl_scan_aged_ready,
 
     input logic                           ctrl_idle,
     input logic                           ctrl_note,
@@ -62,6 +69,8 @@ module kc_upd_ctrl_chk
     input logic                           cmd_hold,
     input logic                           cmd_discard,
     input logic                           rehash_idle,
+    input logic                           rehash_notice,
+    input logic                           ctrl_aged,
     input logic                           rehash_done,
     input logic                           txn_changed,
     input logic                           txn_failed,
@@ -73,7 +82,12 @@ module kc_upd_ctrl_chk
 );
 
   logic rcpt_take;
+  logic rcpt_done;
   logic rcpt_cmd_take;
+  logic rcpt_first_q;
+  logic [1:0] rcpt_beat_q;
+  logic [1:0] rcpt_tail_q;
+  logic [1:0] rcpt_tail;
   logic mnt_req_any;
   logic rcpt_owed_q;
   kc_opcode_e cmd_opcode_q;
@@ -86,8 +100,29 @@ module kc_upd_ctrl_chk
   logic reset_active;
 
   assign rcpt_take = upd_rcpt_valid && upd_rcpt_ready;
-  assign rcpt_cmd_take = rcpt_take && !ctrl_note;
+  assign rcpt_done = rcpt_take && upd_rcpt_last;
+  assign rcpt_cmd_take = rcpt_done && !ctrl_note && !ctrl_aged;
   assign rcpt_hdr = kc_rcpt_hdr_t'(upd_rcpt_data);
+
+  // beats a receipt must have, from its header
+  always_comb begin
+    rcpt_tail = 2'd0;
+    if ((rcpt_hdr.opcode == OP_AUDIT) && (rcpt_hdr.code == RC_OK)) rcpt_tail = 2'd1;
+    // a malformed command can carry the aged opcode, so the notice is told by the state
+    if (ctrl_aged) rcpt_tail = rcpt_hdr.info[0] ? 2'd3 : 2'd2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcpt_first_q <= 1'b1;
+      rcpt_beat_q  <= '0;
+      rcpt_tail_q  <= '0;
+    end else if (rcpt_take) begin
+      rcpt_first_q <= upd_rcpt_last;
+      rcpt_beat_q  <= upd_rcpt_last ? 2'd0 : rcpt_beat_q + 1'b1;
+      if (rcpt_first_q) rcpt_tail_q <= rcpt_tail;
+    end
+  end
 
   always_comb begin
     mnt_req_any = 1'b0;
@@ -125,31 +160,42 @@ module kc_upd_ctrl_chk
   assert property (upd_rcpt_valid && !upd_rcpt_ready |=> upd_rcpt_valid);
   a_rcpt_stable :
   assert property (upd_rcpt_valid && !upd_rcpt_ready |=> $stable(upd_rcpt_data));
-  a_rcpt_last :
-  assert property (upd_rcpt_valid |-> upd_rcpt_last);
+  a_rcpt_last_head :
+  assert property (upd_rcpt_valid && rcpt_first_q |-> upd_rcpt_last == (rcpt_tail == '0));
+  a_rcpt_last_tail :
+  assert property (upd_rcpt_valid && !rcpt_first_q |-> upd_rcpt_last == (rcpt_beat_q == rcpt_tail_q));
   a_rcpt_room :
-  assert property ($rose(upd_rcpt_valid) |-> $past(rcpt_fifo_space) != '0);
+  assert property ($rose(
+      upd_rcpt_valid
+  ) |-> $past(
+      rcpt_fifo_space
+  ) > $past(
+      ($bits(rcpt_fifo_space))'(rcpt_tail)
+  ));
+  a_rcpt_no_gap :
+  assert property (rcpt_take && !upd_rcpt_last |=> upd_rcpt_valid);
   a_rcpt_epoch :
-  assert property (upd_rcpt_valid |-> rcpt_hdr.epoch == upd_all_epoch);
+  assert property (upd_rcpt_valid && rcpt_first_q |-> rcpt_hdr.epoch == upd_all_epoch);
   a_rcpt_info :
-  assert property (upd_rcpt_valid && !ctrl_note |-> rcpt_hdr.info == '0);
+  assert property (upd_rcpt_valid && rcpt_first_q && !ctrl_note && !ctrl_aged |-> rcpt_hdr.info == '0);
   a_rcpt_echo :
-  assert property (upd_rcpt_valid && !ctrl_note |->
+  assert property (upd_rcpt_valid && rcpt_first_q && !ctrl_note && !ctrl_aged |->
       (rcpt_hdr.opcode == cmd_opcode_q) && (rcpt_hdr.cookie == cmd_cookie_q));
   a_note_rehash :
   assert property (upd_rcpt_valid && ctrl_note |->
       (rcpt_hdr.opcode == OP_REHASH) &&
       ((rcpt_hdr.code == RC_OK) || (rcpt_hdr.code == RC_TABLE_FULL)));
   a_rcpt_code :
-  assert property (upd_rcpt_valid |-> rcpt_hdr.code <= RC_BAD_COMMAND);
+  assert property (upd_rcpt_valid && rcpt_first_q |-> rcpt_hdr.code <= RC_BAD_COMMAND);
   a_rcpt_aborted :
-  assert property (upd_rcpt_valid && (rcpt_hdr.code == RC_ABORTED) |->
+  assert property (upd_rcpt_valid && rcpt_first_q && (rcpt_hdr.code == RC_ABORTED) |->
       !ctrl_note && (rcpt_hdr.opcode == OP_COMMIT));
   a_rcpt_closed :
-  assert property (upd_rcpt_valid && !ctrl_note && (rcpt_hdr.code != RC_BAD_COMMAND) &&
+  assert property (upd_rcpt_valid && rcpt_first_q && !ctrl_note &&
+      (rcpt_hdr.code != RC_BAD_COMMAND) &&
       ((rcpt_hdr.opcode == OP_COMMIT) || (rcpt_hdr.opcode == OP_ABORT)) |-> !upd_host_txn_open);
   a_rcpt_opened :
-  assert property (upd_rcpt_valid && !ctrl_note && (rcpt_hdr.code == RC_OK) &&
+  assert property (upd_rcpt_valid && rcpt_first_q && !ctrl_note && (rcpt_hdr.code == RC_OK) &&
       (rcpt_hdr.opcode == OP_BEGIN) |-> upd_host_txn_open);
 
   // one receipt per command, in order
@@ -160,9 +206,9 @@ module kc_upd_ctrl_chk
   a_code_onehot :
   assert property ($onehot0(upd_host_receipt_code));
   a_code_event :
-  assert property (rcpt_take |=> $onehot(upd_host_receipt_code));
+  assert property (rcpt_done |=> $onehot(upd_host_receipt_code));
   a_code_only_rcpt :
-  assert property (!rcpt_take |=> upd_host_receipt_code == '0);
+  assert property (!rcpt_done |=> upd_host_receipt_code == '0);
 
   // command intake
   a_no_take_in_init :
@@ -187,8 +233,11 @@ module kc_upd_ctrl_chk
   assert property (ctrl_acl_start |-> acl_present && cmd_hold && ctrl_engine);
   a_log_space_stable :
   assert property (ctrl_run && $past(ctrl_run) |-> $stable(ctrl_all_log_space));
+  a_audit_start :
+  assert property (ctrl_audit_start |-> audit_present && cmd_hold && ctrl_engine &&
+      !upd_host_txn_open && rehash_idle);
   a_one_start :
-  assert property ($onehot0({ctrl_em_start, ctrl_lpm_start, ctrl_acl_start}));
+  assert property ($onehot0({ctrl_em_start, ctrl_lpm_start, ctrl_acl_start, ctrl_audit_start}));
   a_log_in_command :
   assert property ((em_ctrl_log_valid || lpm_ctrl_log_valid || acl_ctrl_log_valid) |->
       ctrl_apply || ctrl_engine);
@@ -260,12 +309,42 @@ module kc_upd_ctrl_chk
   a_start_after_row :
   assert property (ctrl_em_start |-> $past(rehash_idle));
 
+  // aged deletes start only from an idle controller and never overlap other work
+  a_scan_ready_idle :
+  assert property (ctrl_scan_aged_ready |-> ctrl_scan_idle);
+  a_scan_idle_quiet :
+  assert property (ctrl_scan_idle |-> ctrl_idle && !upd_host_txn_open && rehash_idle &&
+      !rehash_notice && tmem_all_init_done && !ctrl_aged);
+  a_scan_first :
+  assert property (ctrl_scan_idle && scan_ctrl_aged_valid |-> !cmd_upd_ready);
+  a_scan_take :
+  assert property (ctrl_scan_aged_ready && scan_ctrl_aged_valid |=> ctrl_aged && !ctrl_scan_idle);
+  a_aged_busy :
+  assert property (ctrl_aged |-> !ctrl_scan_idle && !upd_host_txn_open && upd_host_busy);
+  a_aged_rcpt :
+  assert property (upd_rcpt_valid && rcpt_first_q && ctrl_aged |->
+      (rcpt_hdr.opcode == OP_AGED) && (rcpt_hdr.code == RC_OK) && (rcpt_hdr.cookie == '0) &&
+      (rcpt_hdr.info[15:2] == '0));
+  a_aged_only_aged :
+  assert property (upd_rcpt_valid && rcpt_first_q && (rcpt_hdr.opcode == OP_AGED) &&
+      (rcpt_hdr.code == RC_OK) |-> ctrl_aged);
+  a_aged_event :
+  assert property (rcpt_done && ctrl_aged |=> upd_host_aged);
+  a_aged_event_only :
+  assert property (!(rcpt_done && ctrl_aged) |=> !upd_host_aged);
+
+  c_aged_narrow :
+  cover property (rcpt_done && ctrl_aged && (rcpt_beat_q == 2'd2));
+  c_aged_wide :
+  cover property (rcpt_done && ctrl_aged && (rcpt_beat_q == 2'd3));
   c_rcpt_stall :
   cover property (upd_rcpt_valid && !upd_rcpt_ready);
   c_rcpt_no_room :
   cover property (ctrl_wait ##1 (rcpt_fifo_space == '0));
   c_note :
   cover property (ctrl_note && upd_rcpt_valid && upd_rcpt_ready);
+  c_rcpt_tail_stall :
+  cover property (upd_rcpt_valid && !rcpt_first_q && !upd_rcpt_ready);
   c_discard :
   cover property (cmd_discard && cmd_upd_valid && cmd_upd_ready && !cmd_upd_last);
   c_txn_commit :

@@ -124,6 +124,7 @@ module kc_alpm
   logic scan_ctrl_aged_valid;
   kc_em_hit_loc_t scan_ctrl_aged_loc;
   logic ctrl_scan_aged_ready;
+  logic upd_host_aged;
   logic host_scan_enable;
   logic [1:0] host_scan_limit;
   logic [31:0] host_scan_interval;
@@ -323,6 +324,93 @@ module kc_alpm
   logic acl_tmem_mnt_stall;
   kc_evt_t all_host_evt;
 
+  // audit and its port mux in front of the table memories
+  logic ctrl_audit_start;
+  logic audit_ctrl_done;
+  kc_rcode_e audit_ctrl_code;
+  kc_upd_audit_pkg::kc_audit_result_t audit_ctrl_result;
+  logic audit_all_active;
+  logic mux_tmem_em_mnt_req[EM_BANKS];
+  logic mux_tmem_em_mnt_write[EM_BANKS];
+  logic [EM_ROW_W-1:0] mux_tmem_em_mnt_row[EM_BANKS];
+  logic [EM_SLOTS-1:0] mux_tmem_em_mnt_wmask[EM_BANKS];
+  kc_em_row_t mux_tmem_em_mnt_wdata[EM_BANKS];
+  logic audit_tmem_em_mnt_req[EM_BANKS];
+  logic audit_tmem_em_mnt_write[EM_BANKS];
+  logic [EM_ROW_W-1:0] audit_tmem_em_mnt_row[EM_BANKS];
+  logic [EM_SLOTS-1:0] audit_tmem_em_mnt_wmask[EM_BANKS];
+  kc_em_row_t audit_tmem_em_mnt_wdata[EM_BANKS];
+  logic tmem_mux_em_mnt_gnt[EM_BANKS];
+  logic tmem_mux_em_mnt_rvalid[EM_BANKS];
+  logic tmem_mux_em_mnt_wdone[EM_BANKS];
+  logic tmem_audit_em_mnt_gnt[EM_BANKS];
+  logic tmem_audit_em_mnt_rvalid[EM_BANKS];
+  logic tmem_audit_em_mnt_wdone[EM_BANKS];
+  logic mux_tmem_l2_mnt_req[L2_BANKS];
+  logic mux_tmem_l2_mnt_write[L2_BANKS];
+  logic [L2_ROW_W-1:0] mux_tmem_l2_mnt_row[L2_BANKS];
+  logic [L2_PIVOTS-1:0] mux_tmem_l2_mnt_wmask[L2_BANKS];
+  kc_lpm_l2_row_t mux_tmem_l2_mnt_wdata[L2_BANKS];
+  logic audit_tmem_l2_mnt_req[L2_BANKS];
+  logic audit_tmem_l2_mnt_write[L2_BANKS];
+  logic [L2_ROW_W-1:0] audit_tmem_l2_mnt_row[L2_BANKS];
+  logic [L2_PIVOTS-1:0] audit_tmem_l2_mnt_wmask[L2_BANKS];
+  kc_lpm_l2_row_t audit_tmem_l2_mnt_wdata[L2_BANKS];
+  logic tmem_mux_l2_mnt_gnt[L2_BANKS];
+  logic tmem_mux_l2_mnt_rvalid[L2_BANKS];
+  logic tmem_mux_l2_mnt_wdone[L2_BANKS];
+  logic tmem_audit_l2_mnt_gnt[L2_BANKS];
+  logic tmem_audit_l2_mnt_rvalid[L2_BANKS];
+  logic tmem_audit_l2_mnt_wdone[L2_BANKS];
+  logic mux_tmem_l3_mnt_req[L3_HALVES];
+  logic mux_tmem_l3_mnt_write[L3_HALVES];
+  logic [L3_ROW_W-1:0] mux_tmem_l3_mnt_row[L3_HALVES];
+  logic [L3_SLOTS-1:0] mux_tmem_l3_mnt_wmask[L3_HALVES];
+  kc_lpm_l3_row_t mux_tmem_l3_mnt_wdata[L3_HALVES];
+  logic audit_tmem_l3_mnt_req[L3_HALVES];
+  logic audit_tmem_l3_mnt_write[L3_HALVES];
+  logic [L3_ROW_W-1:0] audit_tmem_l3_mnt_row[L3_HALVES];
+  logic [L3_SLOTS-1:0] audit_tmem_l3_mnt_wmask[L3_HALVES];
+  kc_lpm_l3_row_t audit_tmem_l3_mnt_wdata[L3_HALVES];
+  logic tmem_mux_l3_mnt_gnt[L3_HALVES];
+  logic tmem_mux_l3_mnt_rvalid[L3_HALVES];
+  logic tmem_mux_l3_mnt_wdone[L3_HALVES];
+  logic tmem_audit_l3_mnt_gnt[L3_HALVES];
+  logic tmem_audit_l3_mnt_rvalid[L3_HALVES];
+  logic tmem_audit_l3_mnt_wdone[L3_HALVES];
+  logic mux_tmem_vrf_mnt_req;
+  logic mux_tmem_vrf_mnt_write;
+  logic [VRF_W-1:0] mux_tmem_vrf_mnt_row;
+  logic [VRF_FAMILIES-1:0] mux_tmem_vrf_mnt_wmask;
+  kc_lpm_vrf_row_t mux_tmem_vrf_mnt_wdata;
+  logic audit_tmem_vrf_mnt_req;
+  logic audit_tmem_vrf_mnt_write;
+  logic [VRF_W-1:0] audit_tmem_vrf_mnt_row;
+  logic [VRF_FAMILIES-1:0] audit_tmem_vrf_mnt_wmask;
+  kc_lpm_vrf_row_t audit_tmem_vrf_mnt_wdata;
+  logic tmem_mux_vrf_mnt_gnt;
+  logic tmem_mux_vrf_mnt_rvalid;
+  logic tmem_mux_vrf_mnt_wdone;
+  logic tmem_audit_vrf_mnt_gnt;
+  logic tmem_audit_vrf_mnt_rvalid;
+  logic tmem_audit_vrf_mnt_wdone;
+  logic mux_tmem_acl_mnt_req[ACL_BANKS];
+  logic mux_tmem_acl_mnt_write[ACL_BANKS];
+  logic [ACL_ROW_W-1:0] mux_tmem_acl_mnt_row[ACL_BANKS];
+  logic [ACL_SLOTS-1:0] mux_tmem_acl_mnt_wmask[ACL_BANKS];
+  kc_acl_row_t mux_tmem_acl_mnt_wdata[ACL_BANKS];
+  logic audit_tmem_acl_mnt_req[ACL_BANKS];
+  logic audit_tmem_acl_mnt_write[ACL_BANKS];
+  logic [ACL_ROW_W-1:0] audit_tmem_acl_mnt_row[ACL_BANKS];
+  logic [ACL_SLOTS-1:0] audit_tmem_acl_mnt_wmask[ACL_BANKS];
+  kc_acl_row_t audit_tmem_acl_mnt_wdata[ACL_BANKS];
+  logic tmem_mux_acl_mnt_gnt[ACL_BANKS];
+  logic tmem_mux_acl_mnt_rvalid[ACL_BANKS];
+  logic tmem_mux_acl_mnt_wdone[ACL_BANKS];
+  logic tmem_audit_acl_mnt_gnt[ACL_BANKS];
+  logic tmem_audit_acl_mnt_rvalid[ACL_BANKS];
+  logic tmem_audit_acl_mnt_wdone[ACL_BANKS];
+
   // reset and lookup admission
   kc_rst_sync u_rst_sync (
       .clk       (clk),
@@ -419,18 +507,18 @@ module kc_alpm
       .tmem_em_lkp_row_s10              (tmem_em_lkp_row_s10),
       .tmem_em_lkp_err_s10              (tmem_em_lkp_err_s10),
       .tmem_em_lkp_fix_s10              (tmem_em_lkp_fix_s10),
-      .upd_tmem_em_mnt_req              (upd_tmem_em_mnt_req),
-      .upd_tmem_em_mnt_write            (upd_tmem_em_mnt_write),
-      .upd_tmem_em_mnt_row              (upd_tmem_em_mnt_row),
-      .upd_tmem_em_mnt_wmask            (upd_tmem_em_mnt_wmask),
-      .upd_tmem_em_mnt_wdata            (upd_tmem_em_mnt_wdata),
-      .tmem_upd_em_mnt_gnt              (tmem_upd_em_mnt_gnt),
-      .tmem_upd_em_mnt_rvalid           (tmem_upd_em_mnt_rvalid),
+      .upd_tmem_em_mnt_req              (mux_tmem_em_mnt_req),
+      .upd_tmem_em_mnt_write            (mux_tmem_em_mnt_write),
+      .upd_tmem_em_mnt_row              (mux_tmem_em_mnt_row),
+      .upd_tmem_em_mnt_wmask            (mux_tmem_em_mnt_wmask),
+      .upd_tmem_em_mnt_wdata            (mux_tmem_em_mnt_wdata),
+      .tmem_upd_em_mnt_gnt              (tmem_mux_em_mnt_gnt),
+      .tmem_upd_em_mnt_rvalid           (tmem_mux_em_mnt_rvalid),
       .tmem_upd_em_mnt_rdata            (tmem_upd_em_mnt_rdata),
       .tmem_upd_em_mnt_rerr             (tmem_upd_em_mnt_rerr),
       .tmem_upd_em_mnt_rfix             (tmem_upd_em_mnt_rfix),
       .tmem_upd_em_mnt_rraw             (tmem_upd_em_mnt_rraw),
-      .tmem_upd_em_mnt_wdone            (tmem_upd_em_mnt_wdone),
+      .tmem_upd_em_mnt_wdone            (tmem_mux_em_mnt_wdone),
       .host_tmem_err_inj                (host_tmem_err_inj),
       .tmem_host_inj_taken              (tmem_host_inj_taken),
       .tmem_host_ecc_event              (tmem_host_ecc_event),
@@ -477,14 +565,200 @@ module kc_alpm
       .hitmem_scan_rdata   (hitmem_scan_rdata)
   );
 
-  // the audit is not wired yet
-  assign audit_acl_count_valid = 1'b0;
+  kc_upd_audit u_upd_audit (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_audit_start(ctrl_audit_start),
+      .ctrl_all_hdr(ctrl_all_hdr),
+      .ctrl_all_beats(ctrl_all_beats),
+      .audit_ctrl_done(audit_ctrl_done),
+      .audit_ctrl_code(audit_ctrl_code),
+      .audit_ctrl_result(audit_ctrl_result),
+      .audit_all_active(audit_all_active),
+      .audit_acl_count_valid(audit_acl_count_valid),
+      .audit_acl_count(audit_acl_count),
+      .audit_tmem_em_mnt_req(audit_tmem_em_mnt_req),
+      .audit_tmem_em_mnt_write(audit_tmem_em_mnt_write),
+      .audit_tmem_em_mnt_row(audit_tmem_em_mnt_row),
+      .audit_tmem_em_mnt_wmask(audit_tmem_em_mnt_wmask),
+      .audit_tmem_em_mnt_wdata(audit_tmem_em_mnt_wdata),
+      .tmem_audit_em_mnt_gnt(tmem_audit_em_mnt_gnt),
+      .tmem_audit_em_mnt_rvalid(tmem_audit_em_mnt_rvalid),
+      .tmem_audit_em_mnt_rdata(tmem_upd_em_mnt_rdata),
+      .tmem_audit_em_mnt_rerr(tmem_upd_em_mnt_rerr),
+      .tmem_audit_em_mnt_rfix(tmem_upd_em_mnt_rfix),
+      .tmem_audit_em_mnt_wdone(tmem_audit_em_mnt_wdone),
+      .audit_tmem_l2_mnt_req(audit_tmem_l2_mnt_req),
+      .audit_tmem_l2_mnt_write(audit_tmem_l2_mnt_write),
+      .audit_tmem_l2_mnt_row(audit_tmem_l2_mnt_row),
+      .audit_tmem_l2_mnt_wmask(audit_tmem_l2_mnt_wmask),
+      .audit_tmem_l2_mnt_wdata(audit_tmem_l2_mnt_wdata),
+      .tmem_audit_l2_mnt_gnt(tmem_audit_l2_mnt_gnt),
+      .tmem_audit_l2_mnt_rvalid(tmem_audit_l2_mnt_rvalid),
+      .tmem_audit_l2_mnt_rdata(tmem_upd_l2_mnt_rdata),
+      .tmem_audit_l2_mnt_rerr(tmem_upd_l2_mnt_rerr),
+      .tmem_audit_l2_mnt_rfix(tmem_upd_l2_mnt_rfix),
+      .tmem_audit_l2_mnt_wdone(tmem_audit_l2_mnt_wdone),
+      .audit_tmem_l3_mnt_req(audit_tmem_l3_mnt_req),
+      .audit_tmem_l3_mnt_write(audit_tmem_l3_mnt_write),
+      .audit_tmem_l3_mnt_row(audit_tmem_l3_mnt_row),
+      .audit_tmem_l3_mnt_wmask(audit_tmem_l3_mnt_wmask),
+      .audit_tmem_l3_mnt_wdata(audit_tmem_l3_mnt_wdata),
+      .tmem_audit_l3_mnt_gnt(tmem_audit_l3_mnt_gnt),
+      .tmem_audit_l3_mnt_rvalid(tmem_audit_l3_mnt_rvalid),
+      .tmem_audit_l3_mnt_rdata(tmem_upd_l3_mnt_rdata),
+      .tmem_audit_l3_mnt_rerr(tmem_upd_l3_mnt_rerr),
+      .tmem_audit_l3_mnt_rfix(tmem_upd_l3_mnt_rfix),
+      .tmem_audit_l3_mnt_wdone(tmem_audit_l3_mnt_wdone),
+      .audit_tmem_vrf_mnt_req(audit_tmem_vrf_mnt_req),
+      .audit_tmem_vrf_mnt_write(audit_tmem_vrf_mnt_write),
+      .audit_tmem_vrf_mnt_row(audit_tmem_vrf_mnt_row),
+      .audit_tmem_vrf_mnt_wmask(audit_tmem_vrf_mnt_wmask),
+      .audit_tmem_vrf_mnt_wdata(audit_tmem_vrf_mnt_wdata),
+      .tmem_audit_vrf_mnt_gnt(tmem_audit_vrf_mnt_gnt),
+      .tmem_audit_vrf_mnt_rvalid(tmem_audit_vrf_mnt_rvalid),
+      .tmem_audit_vrf_mnt_rdata(tmem_upd_vrf_mnt_rdata),
+      .tmem_audit_vrf_mnt_rerr(tmem_upd_vrf_mnt_rerr),
+      .tmem_audit_vrf_mnt_rfix(tmem_upd_vrf_mnt_rfix),
+      .tmem_audit_vrf_mnt_wdone(tmem_audit_vrf_mnt_wdone),
+      .audit_tmem_acl_mnt_req(audit_tmem_acl_mnt_req),
+      .audit_tmem_acl_mnt_write(audit_tmem_acl_mnt_write),
+      .audit_tmem_acl_mnt_row(audit_tmem_acl_mnt_row),
+      .audit_tmem_acl_mnt_wmask(audit_tmem_acl_mnt_wmask),
+      .audit_tmem_acl_mnt_wdata(audit_tmem_acl_mnt_wdata),
+      .tmem_audit_acl_mnt_gnt(tmem_audit_acl_mnt_gnt),
+      .tmem_audit_acl_mnt_rvalid(tmem_audit_acl_mnt_rvalid),
+      .tmem_audit_acl_mnt_rdata(tmem_upd_acl_mnt_rdata),
+      .tmem_audit_acl_mnt_rerr(tmem_upd_acl_mnt_rerr),
+      .tmem_audit_acl_mnt_rfix(tmem_upd_acl_mnt_rfix),
+      .tmem_audit_acl_mnt_wdone(tmem_audit_acl_mnt_wdone)
+  );
 
-  always_comb begin
-    for (int b = 0; b < ACL_BANKS; b++) begin
-      audit_acl_count[b] = '0;
-    end
-  end
+  kc_upd_audit_mux u_upd_audit_mux (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .audit_all_active(audit_all_active),
+      .upd_tmem_em_mnt_req(upd_tmem_em_mnt_req),
+      .upd_tmem_em_mnt_write(upd_tmem_em_mnt_write),
+      .upd_tmem_em_mnt_row(upd_tmem_em_mnt_row),
+      .upd_tmem_em_mnt_wmask(upd_tmem_em_mnt_wmask),
+      .upd_tmem_em_mnt_wdata(upd_tmem_em_mnt_wdata),
+      .audit_tmem_em_mnt_req(audit_tmem_em_mnt_req),
+      .audit_tmem_em_mnt_write(audit_tmem_em_mnt_write),
+      .audit_tmem_em_mnt_row(audit_tmem_em_mnt_row),
+      .audit_tmem_em_mnt_wmask(audit_tmem_em_mnt_wmask),
+      .audit_tmem_em_mnt_wdata(audit_tmem_em_mnt_wdata),
+      .mux_tmem_em_mnt_req(mux_tmem_em_mnt_req),
+      .mux_tmem_em_mnt_write(mux_tmem_em_mnt_write),
+      .mux_tmem_em_mnt_row(mux_tmem_em_mnt_row),
+      .mux_tmem_em_mnt_wmask(mux_tmem_em_mnt_wmask),
+      .mux_tmem_em_mnt_wdata(mux_tmem_em_mnt_wdata),
+      .tmem_mux_em_mnt_gnt(tmem_mux_em_mnt_gnt),
+      .tmem_mux_em_mnt_rvalid(tmem_mux_em_mnt_rvalid),
+      .tmem_mux_em_mnt_wdone(tmem_mux_em_mnt_wdone),
+      .tmem_upd_em_mnt_gnt(tmem_upd_em_mnt_gnt),
+      .tmem_upd_em_mnt_rvalid(tmem_upd_em_mnt_rvalid),
+      .tmem_upd_em_mnt_wdone(tmem_upd_em_mnt_wdone),
+      .tmem_audit_em_mnt_gnt(tmem_audit_em_mnt_gnt),
+      .tmem_audit_em_mnt_rvalid(tmem_audit_em_mnt_rvalid),
+      .tmem_audit_em_mnt_wdone(tmem_audit_em_mnt_wdone),
+      .upd_tmem_l2_mnt_req(upd_tmem_l2_mnt_req),
+      .upd_tmem_l2_mnt_write(upd_tmem_l2_mnt_write),
+      .upd_tmem_l2_mnt_row(upd_tmem_l2_mnt_row),
+      .upd_tmem_l2_mnt_wmask(upd_tmem_l2_mnt_wmask),
+      .upd_tmem_l2_mnt_wdata(upd_tmem_l2_mnt_wdata),
+      .audit_tmem_l2_mnt_req(audit_tmem_l2_mnt_req),
+      .audit_tmem_l2_mnt_write(audit_tmem_l2_mnt_write),
+      .audit_tmem_l2_mnt_row(audit_tmem_l2_mnt_row),
+      .audit_tmem_l2_mnt_wmask(audit_tmem_l2_mnt_wmask),
+      .audit_tmem_l2_mnt_wdata(audit_tmem_l2_mnt_wdata),
+      .mux_tmem_l2_mnt_req(mux_tmem_l2_mnt_req),
+      .mux_tmem_l2_mnt_write(mux_tmem_l2_mnt_write),
+      .mux_tmem_l2_mnt_row(mux_tmem_l2_mnt_row),
+      .mux_tmem_l2_mnt_wmask(mux_tmem_l2_mnt_wmask),
+      .mux_tmem_l2_mnt_wdata(mux_tmem_l2_mnt_wdata),
+      .tmem_mux_l2_mnt_gnt(tmem_mux_l2_mnt_gnt),
+      .tmem_mux_l2_mnt_rvalid(tmem_mux_l2_mnt_rvalid),
+      .tmem_mux_l2_mnt_wdone(tmem_mux_l2_mnt_wdone),
+      .tmem_upd_l2_mnt_gnt(tmem_upd_l2_mnt_gnt),
+      .tmem_upd_l2_mnt_rvalid(tmem_upd_l2_mnt_rvalid),
+      .tmem_upd_l2_mnt_wdone(tmem_upd_l2_mnt_wdone),
+      .tmem_audit_l2_mnt_gnt(tmem_audit_l2_mnt_gnt),
+      .tmem_audit_l2_mnt_rvalid(tmem_audit_l2_mnt_rvalid),
+      .tmem_audit_l2_mnt_wdone(tmem_audit_l2_mnt_wdone),
+      .upd_tmem_l3_mnt_req(upd_tmem_l3_mnt_req),
+      .upd_tmem_l3_mnt_write(upd_tmem_l3_mnt_write),
+      .upd_tmem_l3_mnt_row(upd_tmem_l3_mnt_row),
+      .upd_tmem_l3_mnt_wmask(upd_tmem_l3_mnt_wmask),
+      .upd_tmem_l3_mnt_wdata(upd_tmem_l3_mnt_wdata),
+      .audit_tmem_l3_mnt_req(audit_tmem_l3_mnt_req),
+      .audit_tmem_l3_mnt_write(audit_tmem_l3_mnt_write),
+      .audit_tmem_l3_mnt_row(audit_tmem_l3_mnt_row),
+      .audit_tmem_l3_mnt_wmask(audit_tmem_l3_mnt_wmask),
+      .audit_tmem_l3_mnt_wdata(audit_tmem_l3_mnt_wdata),
+      .mux_tmem_l3_mnt_req(mux_tmem_l3_mnt_req),
+      .mux_tmem_l3_mnt_write(mux_tmem_l3_mnt_write),
+      .mux_tmem_l3_mnt_row(mux_tmem_l3_mnt_row),
+      .mux_tmem_l3_mnt_wmask(mux_tmem_l3_mnt_wmask),
+      .mux_tmem_l3_mnt_wdata(mux_tmem_l3_mnt_wdata),
+      .tmem_mux_l3_mnt_gnt(tmem_mux_l3_mnt_gnt),
+      .tmem_mux_l3_mnt_rvalid(tmem_mux_l3_mnt_rvalid),
+      .tmem_mux_l3_mnt_wdone(tmem_mux_l3_mnt_wdone),
+      .tmem_upd_l3_mnt_gnt(tmem_upd_l3_mnt_gnt),
+      .tmem_upd_l3_mnt_rvalid(tmem_upd_l3_mnt_rvalid),
+      .tmem_upd_l3_mnt_wdone(tmem_upd_l3_mnt_wdone),
+      .tmem_audit_l3_mnt_gnt(tmem_audit_l3_mnt_gnt),
+      .tmem_audit_l3_mnt_rvalid(tmem_audit_l3_mnt_rvalid),
+      .tmem_audit_l3_mnt_wdone(tmem_audit_l3_mnt_wdone),
+      .upd_tmem_vrf_mnt_req(upd_tmem_vrf_mnt_req),
+      .upd_tmem_vrf_mnt_write(upd_tmem_vrf_mnt_write),
+      .upd_tmem_vrf_mnt_row(upd_tmem_vrf_mnt_row),
+      .upd_tmem_vrf_mnt_wmask(upd_tmem_vrf_mnt_wmask),
+      .upd_tmem_vrf_mnt_wdata(upd_tmem_vrf_mnt_wdata),
+      .audit_tmem_vrf_mnt_req(audit_tmem_vrf_mnt_req),
+      .audit_tmem_vrf_mnt_write(audit_tmem_vrf_mnt_write),
+      .audit_tmem_vrf_mnt_row(audit_tmem_vrf_mnt_row),
+      .audit_tmem_vrf_mnt_wmask(audit_tmem_vrf_mnt_wmask),
+      .audit_tmem_vrf_mnt_wdata(audit_tmem_vrf_mnt_wdata),
+      .mux_tmem_vrf_mnt_req(mux_tmem_vrf_mnt_req),
+      .mux_tmem_vrf_mnt_write(mux_tmem_vrf_mnt_write),
+      .mux_tmem_vrf_mnt_row(mux_tmem_vrf_mnt_row),
+      .mux_tmem_vrf_mnt_wmask(mux_tmem_vrf_mnt_wmask),
+      .mux_tmem_vrf_mnt_wdata(mux_tmem_vrf_mnt_wdata),
+      .tmem_mux_vrf_mnt_gnt(tmem_mux_vrf_mnt_gnt),
+      .tmem_mux_vrf_mnt_rvalid(tmem_mux_vrf_mnt_rvalid),
+      .tmem_mux_vrf_mnt_wdone(tmem_mux_vrf_mnt_wdone),
+      .tmem_upd_vrf_mnt_gnt(tmem_upd_vrf_mnt_gnt),
+      .tmem_upd_vrf_mnt_rvalid(tmem_upd_vrf_mnt_rvalid),
+      .tmem_upd_vrf_mnt_wdone(tmem_upd_vrf_mnt_wdone),
+      .tmem_audit_vrf_mnt_gnt(tmem_audit_vrf_mnt_gnt),
+      .tmem_audit_vrf_mnt_rvalid(tmem_audit_vrf_mnt_rvalid),
+      .tmem_audit_vrf_mnt_wdone(tmem_audit_vrf_mnt_wdone),
+      .upd_tmem_acl_mnt_req(upd_tmem_acl_mnt_req),
+      .upd_tmem_acl_mnt_write(upd_tmem_acl_mnt_write),
+      .upd_tmem_acl_mnt_row(upd_tmem_acl_mnt_row),
+      .upd_tmem_acl_mnt_wmask(upd_tmem_acl_mnt_wmask),
+      .upd_tmem_acl_mnt_wdata(upd_tmem_acl_mnt_wdata),
+      .audit_tmem_acl_mnt_req(audit_tmem_acl_mnt_req),
+      .audit_tmem_acl_mnt_write(audit_tmem_acl_mnt_write),
+      .audit_tmem_acl_mnt_row(audit_tmem_acl_mnt_row),
+      .audit_tmem_acl_mnt_wmask(audit_tmem_acl_mnt_wmask),
+      .audit_tmem_acl_mnt_wdata(audit_tmem_acl_mnt_wdata),
+      .mux_tmem_acl_mnt_req(mux_tmem_acl_mnt_req),
+      .mux_tmem_acl_mnt_write(mux_tmem_acl_mnt_write),
+      .mux_tmem_acl_mnt_row(mux_tmem_acl_mnt_row),
+      .mux_tmem_acl_mnt_wmask(mux_tmem_acl_mnt_wmask),
+      .mux_tmem_acl_mnt_wdata(mux_tmem_acl_mnt_wdata),
+      .tmem_mux_acl_mnt_gnt(tmem_mux_acl_mnt_gnt),
+      .tmem_mux_acl_mnt_rvalid(tmem_mux_acl_mnt_rvalid),
+      .tmem_mux_acl_mnt_wdone(tmem_mux_acl_mnt_wdone),
+      .tmem_upd_acl_mnt_gnt(tmem_upd_acl_mnt_gnt),
+      .tmem_upd_acl_mnt_rvalid(tmem_upd_acl_mnt_rvalid),
+      .tmem_upd_acl_mnt_wdone(tmem_upd_acl_mnt_wdone),
+      .tmem_audit_acl_mnt_gnt(tmem_audit_acl_mnt_gnt),
+      .tmem_audit_acl_mnt_rvalid(tmem_audit_acl_mnt_rvalid),
+      .tmem_audit_acl_mnt_wdone(tmem_audit_acl_mnt_wdone)
+  );
 
   kc_upd_lpm u_upd_lpm (
       .clk                    (clk),
@@ -645,42 +919,42 @@ module kc_alpm
       .lpm_tmem_vrf_lkp_row    (lpm_tmem_vrf_lkp_row),
       .tmem_lpm_vrf_lkp_row_s17(tmem_lpm_vrf_lkp_row_s17),
       .tmem_lpm_vrf_lkp_err_s17(tmem_lpm_vrf_lkp_err_s17),
-      .upd_tmem_l2_mnt_req     (upd_tmem_l2_mnt_req),
-      .upd_tmem_l2_mnt_write   (upd_tmem_l2_mnt_write),
-      .upd_tmem_l2_mnt_row     (upd_tmem_l2_mnt_row),
-      .upd_tmem_l2_mnt_wmask   (upd_tmem_l2_mnt_wmask),
-      .upd_tmem_l2_mnt_wdata   (upd_tmem_l2_mnt_wdata),
-      .tmem_upd_l2_mnt_gnt     (tmem_upd_l2_mnt_gnt),
-      .tmem_upd_l2_mnt_rvalid  (tmem_upd_l2_mnt_rvalid),
+      .upd_tmem_l2_mnt_req     (mux_tmem_l2_mnt_req),
+      .upd_tmem_l2_mnt_write   (mux_tmem_l2_mnt_write),
+      .upd_tmem_l2_mnt_row     (mux_tmem_l2_mnt_row),
+      .upd_tmem_l2_mnt_wmask   (mux_tmem_l2_mnt_wmask),
+      .upd_tmem_l2_mnt_wdata   (mux_tmem_l2_mnt_wdata),
+      .tmem_upd_l2_mnt_gnt     (tmem_mux_l2_mnt_gnt),
+      .tmem_upd_l2_mnt_rvalid  (tmem_mux_l2_mnt_rvalid),
       .tmem_upd_l2_mnt_rdata   (tmem_upd_l2_mnt_rdata),
       .tmem_upd_l2_mnt_rerr    (tmem_upd_l2_mnt_rerr),
       .tmem_upd_l2_mnt_rfix    (tmem_upd_l2_mnt_rfix),
       .tmem_upd_l2_mnt_rraw    (tmem_upd_l2_mnt_rraw),
-      .tmem_upd_l2_mnt_wdone   (tmem_upd_l2_mnt_wdone),
-      .upd_tmem_l3_mnt_req     (upd_tmem_l3_mnt_req),
-      .upd_tmem_l3_mnt_write   (upd_tmem_l3_mnt_write),
-      .upd_tmem_l3_mnt_row     (upd_tmem_l3_mnt_row),
-      .upd_tmem_l3_mnt_wmask   (upd_tmem_l3_mnt_wmask),
-      .upd_tmem_l3_mnt_wdata   (upd_tmem_l3_mnt_wdata),
-      .tmem_upd_l3_mnt_gnt     (tmem_upd_l3_mnt_gnt),
-      .tmem_upd_l3_mnt_rvalid  (tmem_upd_l3_mnt_rvalid),
+      .tmem_upd_l2_mnt_wdone   (tmem_mux_l2_mnt_wdone),
+      .upd_tmem_l3_mnt_req     (mux_tmem_l3_mnt_req),
+      .upd_tmem_l3_mnt_write   (mux_tmem_l3_mnt_write),
+      .upd_tmem_l3_mnt_row     (mux_tmem_l3_mnt_row),
+      .upd_tmem_l3_mnt_wmask   (mux_tmem_l3_mnt_wmask),
+      .upd_tmem_l3_mnt_wdata   (mux_tmem_l3_mnt_wdata),
+      .tmem_upd_l3_mnt_gnt     (tmem_mux_l3_mnt_gnt),
+      .tmem_upd_l3_mnt_rvalid  (tmem_mux_l3_mnt_rvalid),
       .tmem_upd_l3_mnt_rdata   (tmem_upd_l3_mnt_rdata),
       .tmem_upd_l3_mnt_rerr    (tmem_upd_l3_mnt_rerr),
       .tmem_upd_l3_mnt_rfix    (tmem_upd_l3_mnt_rfix),
       .tmem_upd_l3_mnt_rraw    (tmem_upd_l3_mnt_rraw),
-      .tmem_upd_l3_mnt_wdone   (tmem_upd_l3_mnt_wdone),
-      .upd_tmem_vrf_mnt_req    (upd_tmem_vrf_mnt_req),
-      .upd_tmem_vrf_mnt_write  (upd_tmem_vrf_mnt_write),
-      .upd_tmem_vrf_mnt_row    (upd_tmem_vrf_mnt_row),
-      .upd_tmem_vrf_mnt_wmask  (upd_tmem_vrf_mnt_wmask),
-      .upd_tmem_vrf_mnt_wdata  (upd_tmem_vrf_mnt_wdata),
-      .tmem_upd_vrf_mnt_gnt    (tmem_upd_vrf_mnt_gnt),
-      .tmem_upd_vrf_mnt_rvalid (tmem_upd_vrf_mnt_rvalid),
+      .tmem_upd_l3_mnt_wdone   (tmem_mux_l3_mnt_wdone),
+      .upd_tmem_vrf_mnt_req    (mux_tmem_vrf_mnt_req),
+      .upd_tmem_vrf_mnt_write  (mux_tmem_vrf_mnt_write),
+      .upd_tmem_vrf_mnt_row    (mux_tmem_vrf_mnt_row),
+      .upd_tmem_vrf_mnt_wmask  (mux_tmem_vrf_mnt_wmask),
+      .upd_tmem_vrf_mnt_wdata  (mux_tmem_vrf_mnt_wdata),
+      .tmem_upd_vrf_mnt_gnt    (tmem_mux_vrf_mnt_gnt),
+      .tmem_upd_vrf_mnt_rvalid (tmem_mux_vrf_mnt_rvalid),
       .tmem_upd_vrf_mnt_rdata  (tmem_upd_vrf_mnt_rdata),
       .tmem_upd_vrf_mnt_rerr   (tmem_upd_vrf_mnt_rerr),
       .tmem_upd_vrf_mnt_rfix   (tmem_upd_vrf_mnt_rfix),
       .tmem_upd_vrf_mnt_rraw   (tmem_upd_vrf_mnt_rraw),
-      .tmem_upd_vrf_mnt_wdone  (tmem_upd_vrf_mnt_wdone),
+      .tmem_upd_vrf_mnt_wdone  (tmem_mux_vrf_mnt_wdone),
       .host_tmem_err_inj       (host_tmem_err_inj),
       .inj_hold                (tmem_all_inj_hold),
       .inj_taken               (lpm_tmem_inj_taken),
@@ -738,18 +1012,18 @@ module kc_alpm
       .tmem_acl_lkp_row_s9    (tmem_acl_lkp_row_s9),
       .tmem_acl_lkp_err_s9    (tmem_acl_lkp_err_s9),
       .tmem_acl_lkp_fix_s9    (tmem_acl_lkp_fix_s9),
-      .upd_tmem_acl_mnt_req   (upd_tmem_acl_mnt_req),
-      .upd_tmem_acl_mnt_write (upd_tmem_acl_mnt_write),
-      .upd_tmem_acl_mnt_row   (upd_tmem_acl_mnt_row),
-      .upd_tmem_acl_mnt_wmask (upd_tmem_acl_mnt_wmask),
-      .upd_tmem_acl_mnt_wdata (upd_tmem_acl_mnt_wdata),
-      .tmem_upd_acl_mnt_gnt   (tmem_upd_acl_mnt_gnt),
-      .tmem_upd_acl_mnt_rvalid(tmem_upd_acl_mnt_rvalid),
+      .upd_tmem_acl_mnt_req   (mux_tmem_acl_mnt_req),
+      .upd_tmem_acl_mnt_write (mux_tmem_acl_mnt_write),
+      .upd_tmem_acl_mnt_row   (mux_tmem_acl_mnt_row),
+      .upd_tmem_acl_mnt_wmask (mux_tmem_acl_mnt_wmask),
+      .upd_tmem_acl_mnt_wdata (mux_tmem_acl_mnt_wdata),
+      .tmem_upd_acl_mnt_gnt   (tmem_mux_acl_mnt_gnt),
+      .tmem_upd_acl_mnt_rvalid(tmem_mux_acl_mnt_rvalid),
       .tmem_upd_acl_mnt_rdata (tmem_upd_acl_mnt_rdata),
       .tmem_upd_acl_mnt_rerr  (tmem_upd_acl_mnt_rerr),
       .tmem_upd_acl_mnt_rfix  (tmem_upd_acl_mnt_rfix),
       .tmem_upd_acl_mnt_rraw  (tmem_upd_acl_mnt_rraw),
-      .tmem_upd_acl_mnt_wdone (tmem_upd_acl_mnt_wdone),
+      .tmem_upd_acl_mnt_wdone (tmem_mux_acl_mnt_wdone),
       .host_tmem_err_inj      (host_tmem_err_inj),
       .inj_hold               (tmem_all_inj_hold),
       .inj_taken              (acl_tmem_inj_taken),
@@ -789,6 +1063,7 @@ module kc_alpm
       .tmem_all_init_done    (tmem_all_init_done),
       .lpm_present           (1'b1),
       .acl_present           (1'b1),
+      .audit_present         (1'b1),
       .cmd_upd_valid         (cmd_upd_valid),
       .cmd_upd_ready         (cmd_upd_ready),
       .cmd_upd_data          (cmd_upd_data),
@@ -801,6 +1076,7 @@ module kc_alpm
       .upd_all_epoch         (upd_all_epoch),
       .ctrl_lpm_start        (ctrl_lpm_start),
       .ctrl_acl_start        (ctrl_acl_start),
+      .ctrl_audit_start      (ctrl_audit_start),
       .ctrl_all_hdr          (ctrl_all_hdr),
       .ctrl_all_beats        (ctrl_all_beats),
       .ctrl_all_parity       (ctrl_all_parity),
@@ -815,6 +1091,9 @@ module kc_alpm
       .acl_ctrl_change       (acl_ctrl_change),
       .acl_ctrl_log_valid    (acl_ctrl_log_valid),
       .acl_ctrl_log_row      (acl_ctrl_log_row),
+      .audit_ctrl_done       (audit_ctrl_done),
+      .audit_ctrl_code       (audit_ctrl_code),
+      .audit_ctrl_result     (audit_ctrl_result),
       .ctrl_lpm_settle_valid (ctrl_lpm_settle_valid),
       .ctrl_acl_settle_valid (ctrl_acl_settle_valid),
       .ctrl_all_settle_abort (ctrl_all_settle_abort),
@@ -855,6 +1134,10 @@ module kc_alpm
       .upd_hitmem_clr_valid  (upd_hitmem_clr_valid),
       .upd_hitmem_clr_loc    (upd_hitmem_clr_loc),
       .upd_hitmem_clr_wide   (upd_hitmem_clr_wide),
+      .ctrl_scan_idle        (ctrl_scan_idle),
+      .scan_ctrl_aged_valid  (scan_ctrl_aged_valid),
+      .scan_ctrl_aged_loc    (scan_ctrl_aged_loc),
+      .ctrl_scan_aged_ready  (ctrl_scan_aged_ready),
       .upd_host_busy         (upd_host_busy),
       .upd_host_rehash_paused(upd_host_rehash_paused),
       .upd_host_txn_open     (upd_host_txn_open),
@@ -862,12 +1145,9 @@ module kc_alpm
       .upd_host_command      (upd_host_command),
       .upd_host_receipt_code (upd_host_receipt_code),
       .upd_host_commit       (upd_host_commit),
-      .upd_host_abort        (upd_host_abort)
+      .upd_host_abort        (upd_host_abort),
+      .upd_host_aged         (upd_host_aged)
   );
-
-  // the controller takes the aged entries once it has the scan ports, and the lpm engine drives the split
-  assign ctrl_scan_idle       = 1'b0;
-  assign ctrl_scan_aged_ready = 1'b0;
 
   kc_upd_scan u_upd_scan (
       .clk                 (clk),
@@ -934,6 +1214,7 @@ module kc_alpm
     all_host_evt.receipt_code      = upd_host_receipt_code;
     all_host_evt.txn_commit        = upd_host_commit;
     all_host_evt.txn_abort         = upd_host_abort;
+    all_host_evt.aged              = upd_host_aged;
     all_host_evt.mnt_stall         = tmem_host_mnt_stall;
     all_host_evt.hit_drop          = hitmem_host_hit_drop;
   end

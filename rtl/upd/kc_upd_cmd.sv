@@ -7,6 +7,7 @@ module kc_upd_cmd
     input logic tmem_all_init_done,
     input logic lpm_present,
     input logic acl_present,
+    input logic audit_present,
 
     input  logic                   cmd_upd_valid,
     output logic                   cmd_upd_ready,
@@ -86,6 +87,10 @@ module kc_upd_cmd
       OP_COMMIT: head_kind = CMD_COMMIT;
       OP_ABORT:  head_kind = CMD_ABORT;
       OP_REHASH: head_kind = CMD_REHASH;
+      OP_AUDIT: begin
+        head_kind  = CMD_AUDIT;
+        head_known = head_known && audit_present;
+      end
       default:   head_kind = CMD_EM;
     endcase
     head_bad  = !head_known || (cmd_upd_last != (head_need == CMD_BEAT_CNT_W'(1)));

@@ -6,6 +6,10 @@ package kc_upd_cmd_pkg;
   localparam int CMD_BEAT_CNT_W = $clog2(CMD_BEATS_MAX + 2);
   localparam int LOG_SPACE_W = $clog2(TXN_LOG_DEPTH + 1);
 
+  // receipt beats after the header (an aged 144-bit key)
+  localparam int RCPT_TAIL_MAX = 3;
+  localparam int RCPT_BEAT_W = $clog2(RCPT_TAIL_MAX + 1);
+
   // engine that runs a well-formed command
   typedef enum logic [2:0] {
     CMD_EM,
@@ -14,7 +18,8 @@ package kc_upd_cmd_pkg;
     CMD_BEGIN,
     CMD_COMMIT,
     CMD_ABORT,
-    CMD_REHASH
+    CMD_REHASH,
+    CMD_AUDIT
   } kc_upd_cmd_kind_e;
 
   // beats of a command, header included, from its opcode and flags[0]; 0 for an opcode without a
@@ -29,6 +34,7 @@ package kc_upd_cmd_pkg;
       OP_ACL_INSERT, OP_ACL_DELETE: beats = wide ? 4'd12 : 4'd8;
       OP_ACL_GROUP: beats = wide ? 4'd7 : 4'd5;
       OP_BEGIN, OP_COMMIT, OP_ABORT, OP_REHASH: beats = 4'd1;
+      OP_AUDIT: beats = 4'd2;
       default: beats = '0;
     endcase
     return beats;

@@ -9,6 +9,7 @@ module kc_upd_ctrl
     input logic tmem_all_init_done,
     input logic lpm_present,
     input logic acl_present,
+    input logic audit_present,
 
     input  logic                   cmd_upd_valid,
     output logic                   cmd_upd_ready,
@@ -57,8 +58,14 @@ module kc_upd_ctrl
     output kc_em_hit_loc_t upd_hitmem_clr_loc,
     output logic           upd_hitmem_clr_wide,
 
+    output logic           ctrl_scan_idle,
+    input  logic           scan_ctrl_aged_valid,
+    input  kc_em_hit_loc_t scan_ctrl_aged_loc,
+    output logic           ctrl_scan_aged_ready,
+
     output logic                                             ctrl_lpm_start,
     output logic                                             ctrl_acl_start,
+    output logic                                             ctrl_audit_start,
     output kc_cmd_hdr_t                                      ctrl_all_hdr,
     output logic        [CMD_BEATS_MAX-1:0][AXIS_DATA_W-1:0] ctrl_all_beats,
     output logic                                             ctrl_all_parity,
@@ -73,6 +80,9 @@ module kc_upd_ctrl
     input  logic                                             acl_ctrl_change,
     input  logic                                             acl_ctrl_log_valid,
     input  kc_txn_row_t                                      acl_ctrl_log_row,
+    input  logic                                             audit_ctrl_done,
+    input  kc_rcode_e                                        audit_ctrl_code,
+    input  logic        [  AXIS_DATA_W-1:0]                  audit_ctrl_result,
 
     output logic        ctrl_lpm_settle_valid,
     output logic        ctrl_acl_settle_valid,
@@ -92,8 +102,11 @@ module kc_upd_ctrl
     output logic               upd_host_command,
     output logic [RCODE_N-1:0] upd_host_receipt_code,
     output logic               upd_host_commit,
-    output logic               upd_host_abort
+    output logic               upd_host_abort,
+    output logic               upd_host_aged
 );
+
+  localparam int RCPT_SPACE_W = $clog2(RCPT_FIFO_DEPTH + 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -106,7 +119,8 @@ module kc_upd_ctrl
     ST_COMMIT,
     ST_ABORT,
     ST_WAIT,
-    ST_RCPT
+    ST_RCPT,
+    ST_AGED
   } kc_upd_state_e;
 
   kc_upd_state_e                        state_q;
@@ -128,6 +142,7 @@ module kc_upd_ctrl
   logic                                 yield_go;
   logic                                 go_em;
   logic                                 go_engine;
+  logic                                 go_audit;
   logic                                 go_commit;
   logic                                 go_abort;
   logic                                 go_close;
@@ -137,6 +152,7 @@ module kc_upd_ctrl
   logic                                 em_start_q;
   logic                                 lpm_start_q;
   logic                                 acl_start_q;
+  logic                                 audit_start_q;
   logic                                 note_from_yield_q;
 
   // command outcome
@@ -147,6 +163,7 @@ module kc_upd_ctrl
   logic                                 engine_done;
   kc_rcode_e                            engine_code;
   logic                                 engine_change;
+  logic                                 audit_done;
   logic                                 plan_apply;
   logic                                 plan_cancel;
 
@@ -197,19 +214,19 @@ module kc_upd_ctrl
   logic             [             15:0] rehash_cookie_q;
 
   // maintenance ports of the command and of the rehash
-  logic                                 em_tmem_mnt_req         [EM_BANKS];
-  logic                                 em_tmem_mnt_write       [EM_BANKS];
-  logic             [     EM_ROW_W-1:0] em_tmem_mnt_row         [EM_BANKS];
-  logic             [     EM_SLOTS-1:0] em_tmem_mnt_wmask       [EM_BANKS];
-  kc_em_row_t                           em_tmem_mnt_wdata       [EM_BANKS];
-  logic                                 tmem_em_mnt_gnt         [EM_BANKS];
-  logic                                 tmem_em_mnt_rvalid      [EM_BANKS];
-  logic                                 tmem_em_mnt_wdone       [EM_BANKS];
-  logic                                 rehash_tmem_mnt_req     [EM_BANKS];
-  logic                                 rehash_tmem_mnt_write   [EM_BANKS];
-  logic             [     EM_ROW_W-1:0] rehash_tmem_mnt_row     [EM_BANKS];
-  logic             [     EM_SLOTS-1:0] rehash_tmem_mnt_wmask   [EM_BANKS];
-  kc_em_row_t                           rehash_tmem_mnt_wdata   [EM_BANKS];
+  logic                                 em_tmem_mnt_req         [     EM_BANKS];
+  logic                                 em_tmem_mnt_write       [     EM_BANKS];
+  logic             [     EM_ROW_W-1:0] em_tmem_mnt_row         [     EM_BANKS];
+  logic             [     EM_SLOTS-1:0] em_tmem_mnt_wmask       [     EM_BANKS];
+  kc_em_row_t                           em_tmem_mnt_wdata       [     EM_BANKS];
+  logic                                 tmem_em_mnt_gnt         [     EM_BANKS];
+  logic                                 tmem_em_mnt_rvalid      [     EM_BANKS];
+  logic                                 tmem_em_mnt_wdone       [     EM_BANKS];
+  logic                                 rehash_tmem_mnt_req     [     EM_BANKS];
+  logic                                 rehash_tmem_mnt_write   [     EM_BANKS];
+  logic             [     EM_ROW_W-1:0] rehash_tmem_mnt_row     [     EM_BANKS];
+  logic             [     EM_SLOTS-1:0] rehash_tmem_mnt_wmask   [     EM_BANKS];
+  kc_em_row_t                           rehash_tmem_mnt_wdata   [     EM_BANKS];
   logic                                 em_hitmem_clr_valid;
   kc_em_hit_loc_t                       em_hitmem_clr_loc;
   logic                                 em_hitmem_clr_wide;
@@ -217,9 +234,35 @@ module kc_upd_ctrl
   kc_em_hit_loc_t                       rehash_hitmem_clr_loc;
   logic                                 rehash_hitmem_clr_wide;
 
+  // aged deletes
+  logic                                 scan_idle_q;
+  logic                                 scan_idle_d;
+  logic                                 aged_take;
+  logic                                 aged_q;
+  logic                                 aged_read;
+  logic                                 aged_done;
+  logic                                 aged_keep;
+  logic                                 aged_go;
+  logic             [EM_KEY_WIDE_W-1:0] aged_key;
+  logic                                 aged_wide;
+  logic                                 aged_stash;
+  logic                                 aged_tmem_mnt_req       [     EM_BANKS];
+  logic             [     EM_ROW_W-1:0] aged_tmem_mnt_row;
+  logic                                 tmem_aged_mnt_gnt       [     EM_BANKS];
+  logic                                 tmem_aged_mnt_rvalid    [     EM_BANKS];
+
   // receipt
   logic                                 rcpt_valid_q;
   logic                                 rcpt_take;
+  logic                                 rcpt_done;
+  logic                                 rcpt_last;
+  logic             [  RCPT_BEAT_W-1:0] rcpt_beat_q;
+  logic             [  RCPT_BEAT_W-1:0] rcpt_tail_len_q;
+  logic             [  RCPT_BEAT_W-1:0] rcpt_tail_len;
+  logic             [  RCPT_BEAT_W-1:0] rcpt_load_len;
+  logic             [  AXIS_DATA_W-1:0] rcpt_load_data          [RCPT_TAIL_MAX];
+  logic             [  AXIS_DATA_W-1:0] rcpt_tail_q             [RCPT_TAIL_MAX];
+  logic                                 rcpt_room;
   kc_rcpt_hdr_t                         rcpt_hdr;
 
   // events
@@ -227,11 +270,13 @@ module kc_upd_ctrl
   logic             [      RCODE_N-1:0] receipt_evt_q;
   logic                                 commit_evt_q;
   logic                                 abort_evt_q;
+  logic                                 aged_evt_q;
 
   assign idle = (state_q == ST_IDLE) && cmd_ctrl_idle;
-  assign cmd_accept = (state_q == ST_IDLE) && !rehash_notice;
-  assign cmd_release = (state_q == ST_RCPT) && rcpt_take;
+  assign cmd_accept = (state_q == ST_IDLE) && !rehash_notice && !(scan_idle_q && scan_ctrl_aged_valid);
+  assign cmd_release = (state_q == ST_RCPT) && rcpt_done && !aged_q;
   assign rcpt_take = rcpt_valid_q && upd_rcpt_ready;
+  assign rcpt_done = rcpt_take && rcpt_last;
 
   kc_upd_cmd u_cmd (
       .clk               (clk),
@@ -239,6 +284,7 @@ module kc_upd_ctrl
       .tmem_all_init_done(tmem_all_init_done),
       .lpm_present       (lpm_present),
       .acl_present       (acl_present),
+      .audit_present     (audit_present),
       .cmd_upd_valid     (cmd_upd_valid),
       .cmd_upd_ready     (cmd_upd_ready),
       .cmd_upd_data      (cmd_upd_data),
@@ -262,6 +308,7 @@ module kc_upd_ctrl
   always_comb begin
     go_em     = 1'b0;
     go_engine = 1'b0;
+    go_audit  = 1'b0;
     go_commit = 1'b0;
     go_abort  = 1'b0;
     go_close  = 1'b0;
@@ -274,6 +321,10 @@ module kc_upd_ctrl
       unique case (cmd_ctrl_kind)
         CMD_EM: go_em = 1'b1;
         CMD_LPM, CMD_ACL: go_engine = 1'b1;
+        CMD_AUDIT: begin
+          go_audit = !txn_ctrl_open;
+          go_code  = txn_ctrl_open ? RC_BAD_COMMAND : RC_OK;
+        end
         CMD_BEGIN: begin
           go_begin = !txn_ctrl_open;
           go_code  = txn_ctrl_open ? RC_BAD_COMMAND : RC_OK;
@@ -304,31 +355,37 @@ module kc_upd_ctrl
     state_d = state_q;
     unique case (state_q)
       ST_IDLE: begin
-        if (rehash_notice && cmd_ctrl_idle) state_d = ST_NOTE;
+        if (aged_take) state_d = ST_AGED;
+        else if (rehash_notice && cmd_ctrl_idle) state_d = ST_NOTE;
         else if (cmd_ctrl_valid) state_d = ST_YIELD;
       end
+      ST_AGED: if (aged_done) state_d = aged_keep ? ST_EM_PLAN : ST_IDLE;
       ST_YIELD: begin
         if (rehash_idle && rehash_notice) state_d = ST_NOTE;
         else if (yield_go) begin
           if (go_em) state_d = ST_EM_PLAN;
-          else if (go_engine) state_d = ST_ENGINE;
+          else if (go_engine || go_audit) state_d = ST_ENGINE;
           else if (go_commit) state_d = ST_COMMIT;
           else if (go_abort) state_d = ST_ABORT;
           else state_d = ST_RCPT;
         end
       end
-      ST_NOTE: if (rcpt_take) state_d = note_from_yield_q ? ST_YIELD : ST_IDLE;
+      ST_NOTE: if (rcpt_done) state_d = note_from_yield_q ? ST_YIELD : ST_IDLE;
       ST_EM_PLAN: begin
         if (plan_apply) state_d = ST_EM_APPLY;
         else if (plan_cancel) state_d = ST_CLOSE;
       end
       ST_EM_APPLY: if (em_ctrl_apply_done) state_d = ST_CLOSE;
       ST_ENGINE: if (engine_done) state_d = ST_CLOSE;
-      ST_CLOSE: state_d = (!txn_ctrl_open && result_change_q) ? ST_COMMIT : ST_RCPT;
+      ST_CLOSE: begin
+        // a failed aged delete sends no receipt
+        if (!txn_ctrl_open && result_change_q) state_d = ST_COMMIT;
+        else state_d = aged_q ? ST_IDLE : ST_RCPT;
+      end
       ST_COMMIT: state_d = ST_WAIT;
       ST_ABORT: state_d = ST_WAIT;
       ST_WAIT: if (txn_ctrl_done) state_d = ST_RCPT;
-      ST_RCPT: if (rcpt_take) state_d = ST_IDLE;
+      ST_RCPT: if (rcpt_done) state_d = ST_IDLE;
       default: state_d = ST_IDLE;
     endcase
   end
@@ -349,16 +406,62 @@ module kc_upd_ctrl
     end
   end
 
+  // aged deletes, only while the controller was idle for a whole cycle
+  assign aged_take = scan_idle_q && scan_ctrl_aged_valid;
+  assign aged_go = (state_q == ST_AGED) && aged_done && aged_keep;
+  assign scan_idle_d = (state_q == ST_IDLE) && (state_d == ST_IDLE) && cmd_ctrl_idle &&
+      !cmd_ctrl_head && !aged_take && !txn_ctrl_open && rehash_idle && !rehash_notice &&
+      !(upd_em_rehash_active && !rehash_paused) && em_ctrl_settle_idle && tmem_all_init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_idle_q <= 1'b0;
+    end else if (scan_idle_d != scan_idle_q) begin
+      scan_idle_q <= scan_idle_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aged_q <= 1'b0;
+    end else if (aged_take || ((state_q != ST_IDLE) && (state_d == ST_IDLE))) begin
+      aged_q <= aged_take;
+    end
+  end
+
+  kc_upd_aged u_aged (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_aged_take         (aged_take),
+      .scan_ctrl_aged_loc     (scan_ctrl_aged_loc),
+      .aged_tmem_em_mnt_req   (aged_tmem_mnt_req),
+      .aged_tmem_em_mnt_row   (aged_tmem_mnt_row),
+      .tmem_aged_em_mnt_gnt   (tmem_aged_mnt_gnt),
+      .tmem_aged_em_mnt_rvalid(tmem_aged_mnt_rvalid),
+      .tmem_upd_em_mnt_rdata  (tmem_upd_em_mnt_rdata),
+      .tmem_upd_em_mnt_rerr   (tmem_upd_em_mnt_rerr),
+      .stash_upd_entries      (stash_upd_entries),
+      .aged_ctrl_read         (aged_read),
+      .aged_ctrl_done         (aged_done),
+      .aged_ctrl_keep         (aged_keep),
+      .aged_ctrl_key          (aged_key),
+      .aged_ctrl_wide         (aged_wide),
+      .aged_ctrl_stash        (aged_stash)
+  );
+
   // engine starts, one cycle after the dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      em_start_q  <= 1'b0;
-      lpm_start_q <= 1'b0;
-      acl_start_q <= 1'b0;
-    end else if (yield_go || em_start_q || lpm_start_q || acl_start_q) begin
-      em_start_q  <= yield_go && go_em;
-      lpm_start_q <= yield_go && go_engine && (cmd_ctrl_kind == CMD_LPM);
-      acl_start_q <= yield_go && go_engine && (cmd_ctrl_kind == CMD_ACL);
+      em_start_q    <= 1'b0;
+      lpm_start_q   <= 1'b0;
+      acl_start_q   <= 1'b0;
+      audit_start_q <= 1'b0;
+    end else if (yield_go || aged_go || em_start_q || lpm_start_q || acl_start_q || audit_start_q)
+    begin
+      em_start_q    <= (yield_go && go_em) || aged_go;
+      lpm_start_q   <= yield_go && go_engine && (cmd_ctrl_kind == CMD_LPM);
+      acl_start_q   <= yield_go && go_engine && (cmd_ctrl_kind == CMD_ACL);
+      audit_start_q <= yield_go && go_audit;
     end
   end
 
@@ -373,9 +476,10 @@ module kc_upd_ctrl
   // command outcome
   assign plan_apply = (state_q == ST_EM_PLAN) && em_ctrl_plan_valid && em_ctrl_plan_change;
   assign plan_cancel = (state_q == ST_EM_PLAN) && em_ctrl_plan_valid && !em_ctrl_plan_change;
-  assign engine_done = (state_q == ST_ENGINE) && (lpm_ctrl_done || acl_ctrl_done);
-  assign engine_code = lpm_ctrl_done ? lpm_ctrl_code : acl_ctrl_code;
-  assign engine_change = lpm_ctrl_done ? lpm_ctrl_change : acl_ctrl_change;
+  assign audit_done = (state_q == ST_ENGINE) && audit_present && audit_ctrl_done;
+  assign engine_done = (state_q == ST_ENGINE) && (lpm_ctrl_done || acl_ctrl_done || audit_done);
+  assign engine_code = audit_done ? audit_ctrl_code : lpm_ctrl_done ? lpm_ctrl_code : acl_ctrl_code;
+  assign engine_change = !audit_done && (lpm_ctrl_done ? lpm_ctrl_change : acl_ctrl_change);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,9 +487,10 @@ module kc_upd_ctrl
       result_change_q <= 1'b0;
       result_inc_q    <= 1'b0;
       result_dec_q    <= 1'b0;
-    end else if (yield_go || ((state_q == ST_EM_PLAN) && em_ctrl_plan_valid) || engine_done) begin
-      if (yield_go) begin
-        rcpt_code_q     <= go_code;
+    end else if (yield_go || aged_go || ((state_q == ST_EM_PLAN) && em_ctrl_plan_valid) ||
+                 engine_done) begin
+      if (yield_go || aged_go) begin
+        rcpt_code_q     <= aged_go ? RC_OK : go_code;
         result_change_q <= 1'b0;
         result_inc_q    <= 1'b0;
         result_dec_q    <= 1'b0;
@@ -403,7 +508,8 @@ module kc_upd_ctrl
 
   // table commands report at close, the others when they are dispatched
   assign txn_result = (state_q == ST_CLOSE) ||
-      (yield_go && !go_em && !go_engine && !go_commit && !go_abort && !go_close && !go_begin);
+      (yield_go && !go_em && !go_engine && !go_audit && !go_commit && !go_abort && !go_close &&
+       !go_begin);
   assign txn_result_fail = (state_q == ST_CLOSE) ? (rcpt_code_q != RC_OK) : (go_code != RC_OK);
 
   kc_upd_txn #(
@@ -420,7 +526,7 @@ module kc_upd_ctrl
       .ctrl_txn_result_change   ((state_q == ST_CLOSE) && result_change_q),
       .ctrl_txn_result_inc      ((state_q == ST_CLOSE) && result_inc_q),
       .ctrl_txn_result_dec      ((state_q == ST_CLOSE) && result_dec_q),
-      .ctrl_txn_result_em_delete(cmd_all_hdr.opcode == OP_EM_DELETE),
+      .ctrl_txn_result_em_delete(aged_q || (cmd_all_hdr.opcode == OP_EM_DELETE)),
       .ctrl_txn_commit          (state_q == ST_COMMIT),
       .ctrl_txn_abort           (state_q == ST_ABORT),
       .ctrl_txn_close           (yield_go && go_close),
@@ -458,7 +564,7 @@ module kc_upd_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_space_q <= LOG_SPACE_W'(LOG_DEPTH);
-    end else if (yield_go) begin
+    end else if (yield_go || aged_go) begin
       log_space_q <= log_space;
     end
   end
@@ -488,14 +594,56 @@ module kc_upd_ctrl
     end
   end
 
-  // receipt
+  // receipt beats after the header
+  always_comb begin
+    rcpt_load_len = '0;
+    for (int i = 0; i < RCPT_TAIL_MAX; i++) begin
+      rcpt_load_data[i] = '0;
+    end
+    if (audit_done && (audit_ctrl_code == RC_OK)) begin
+      rcpt_load_len     = RCPT_BEAT_W'(1);
+      rcpt_load_data[0] = audit_ctrl_result;
+    end
+    if (aged_go) begin
+      rcpt_load_len = aged_wide ? RCPT_BEAT_W'(3) : RCPT_BEAT_W'(2);
+      rcpt_load_data[0] = aged_key[AXIS_DATA_W-1:0];
+      rcpt_load_data[1] = aged_wide ? aged_key[2*AXIS_DATA_W-1:AXIS_DATA_W] :
+          AXIS_DATA_W'(aged_key[EM_KEY_NARROW_W-1:AXIS_DATA_W]);
+      rcpt_load_data[2] = AXIS_DATA_W'(aged_key[EM_KEY_WIDE_W-1:2*AXIS_DATA_W]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcpt_tail_len_q <= '0;
+    end else if (yield_go || audit_done || aged_go) begin
+      rcpt_tail_len_q <= rcpt_load_len;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (audit_done || aged_go) begin
+      rcpt_tail_q <= rcpt_load_data;
+    end
+  end
+
+  assign rcpt_tail_len = (state_q == ST_RCPT) ? rcpt_tail_len_q : '0;
+  assign rcpt_last = (rcpt_beat_q == rcpt_tail_len);
+
+  // a receipt starts only with room for all of its beats, so it is never split in the queue
+  assign rcpt_room = rcpt_fifo_space > RCPT_SPACE_W'(rcpt_tail_len);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcpt_valid_q <= 1'b0;
+      rcpt_beat_q  <= '0;
     end else if ((state_q == ST_RCPT) || (state_q == ST_NOTE)) begin
-      if (rcpt_take) begin
+      if (rcpt_done) begin
         rcpt_valid_q <= 1'b0;
-      end else if (!rcpt_valid_q && (rcpt_fifo_space != '0)) begin
+        rcpt_beat_q  <= '0;
+      end else if (rcpt_take) begin
+        rcpt_beat_q <= rcpt_beat_q + 1'b1;
+      end else if (!rcpt_valid_q && rcpt_room) begin
         rcpt_valid_q <= 1'b1;
       end
     end
@@ -507,6 +655,11 @@ module kc_upd_ctrl
     rcpt_hdr.code   = rcpt_code_q;
     rcpt_hdr.cookie = cmd_all_hdr.cookie;
     rcpt_hdr.epoch  = epoch;
+    if (aged_q) begin
+      rcpt_hdr.opcode = OP_AGED;
+      rcpt_hdr.cookie = '0;
+      rcpt_hdr.info   = {14'b0, aged_stash, aged_wide};
+    end
     if (state_q == ST_NOTE) begin
       rcpt_hdr.opcode = OP_REHASH;
       rcpt_hdr.code   = rehash_notice_code;
@@ -516,8 +669,8 @@ module kc_upd_ctrl
   end
 
   assign upd_rcpt_valid = rcpt_valid_q;
-  assign upd_rcpt_data  = rcpt_hdr;
-  assign upd_rcpt_last  = 1'b1;
+  assign upd_rcpt_data  = (rcpt_beat_q == '0) ? rcpt_hdr : rcpt_tail_q[rcpt_beat_q-1'b1];
+  assign upd_rcpt_last  = rcpt_last;
 
   // events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,11 +679,13 @@ module kc_upd_ctrl
       receipt_evt_q <= '0;
       commit_evt_q  <= 1'b0;
       abort_evt_q   <= 1'b0;
+      aged_evt_q    <= 1'b0;
     end else begin
       command_evt_q <= cmd_ctrl_head;
-      receipt_evt_q <= rcpt_take ? (RCODE_N'(1) << rcpt_hdr.code) : '0;
+      receipt_evt_q <= rcpt_done ? (RCODE_N'(1) << rcpt_hdr.code) : '0;
       commit_evt_q  <= (state_q == ST_COMMIT);
       abort_evt_q   <= (state_q == ST_ABORT);
+      aged_evt_q    <= rcpt_done && aged_q;
     end
   end
 
@@ -548,9 +703,13 @@ module kc_upd_ctrl
   assign upd_host_receipt_code  = receipt_evt_q;
   assign upd_host_commit        = commit_evt_q;
   assign upd_host_abort         = abort_evt_q;
+  assign upd_host_aged          = aged_evt_q;
+  assign ctrl_scan_idle         = scan_idle_q;
+  assign ctrl_scan_aged_ready   = scan_idle_q;
 
   assign ctrl_lpm_start         = lpm_start_q;
   assign ctrl_acl_start         = acl_start_q;
+  assign ctrl_audit_start       = audit_start_q;
   assign ctrl_all_hdr           = cmd_all_hdr;
   assign ctrl_all_parity        = !epoch[0];
   assign ctrl_all_log_space     = log_space_q;
@@ -563,11 +722,11 @@ module kc_upd_ctrl
       .clk                   (clk),
       .rst_n                 (rst_n),
       .ctrl_em_start         (em_start_q),
-      .ctrl_em_delete        (cmd_all_hdr.opcode == OP_EM_DELETE),
-      .ctrl_em_wide          (cmd_all_hdr.flags[FLAG_EM_WIDE]),
-      .ctrl_em_static        (cmd_all_hdr.flags[FLAG_EM_STATIC]),
+      .ctrl_em_delete        (aged_q || (cmd_all_hdr.opcode == OP_EM_DELETE)),
+      .ctrl_em_wide          (aged_q ? aged_wide : cmd_all_hdr.flags[FLAG_EM_WIDE]),
+      .ctrl_em_static        (!aged_q && cmd_all_hdr.flags[FLAG_EM_STATIC]),
       .ctrl_em_result        (cmd_all_hdr.arg[EM_RESULT_W-1:0]),
-      .ctrl_em_key           (cmd_em_key),
+      .ctrl_em_key           (aged_q ? aged_key : cmd_em_key),
       .ctrl_em_parity        (epoch[0]),
       .ctrl_em_log_space     (log_space_q),
       .ctrl_em_seed_a        (seed_a_q),
@@ -624,7 +783,7 @@ module kc_upd_ctrl
       .ctrl_rehash_seed       (cmd_all_hdr.arg),
       .ctrl_rehash_hold       (!idle || txn_ctrl_open),
       .ctrl_rehash_resume     (txn_rehash_resume),
-      .ctrl_rehash_notice_take((state_q == ST_NOTE) && rcpt_take),
+      .ctrl_rehash_notice_take((state_q == ST_NOTE) && rcpt_done),
       .rehash_ctrl_idle       (rehash_idle),
       .rehash_ctrl_notice     (rehash_notice),
       .rehash_ctrl_notice_code(rehash_notice_code),
@@ -652,15 +811,21 @@ module kc_upd_ctrl
       .rehash_hitmem_clr_wide (rehash_hitmem_clr_wide)
   );
 
-  // the rehash owns the ports between its row start and its row boundary
+  // the rehash owns the ports between its row start and its row boundary, the aged read while
+  // the candidate is read
   always_comb begin
     for (int b = 0; b < EM_BANKS; b++) begin
-      tmem_em_mnt_gnt[b]       = rehash_idle && tmem_upd_em_mnt_gnt[b];
-      tmem_em_mnt_rvalid[b]    = rehash_idle && tmem_upd_em_mnt_rvalid[b];
-      tmem_em_mnt_wdone[b]     = rehash_idle && tmem_upd_em_mnt_wdone[b];
-      upd_tmem_em_mnt_req[b]   = rehash_idle ? em_tmem_mnt_req[b] : rehash_tmem_mnt_req[b];
-      upd_tmem_em_mnt_write[b] = rehash_idle ? em_tmem_mnt_write[b] : rehash_tmem_mnt_write[b];
-      upd_tmem_em_mnt_row[b]   = rehash_idle ? em_tmem_mnt_row[b] : rehash_tmem_mnt_row[b];
+      tmem_em_mnt_gnt[b] = rehash_idle && !aged_read && tmem_upd_em_mnt_gnt[b];
+      tmem_em_mnt_rvalid[b] = rehash_idle && !aged_read && tmem_upd_em_mnt_rvalid[b];
+      tmem_em_mnt_wdone[b] = rehash_idle && !aged_read && tmem_upd_em_mnt_wdone[b];
+      tmem_aged_mnt_gnt[b] = rehash_idle && aged_read && tmem_upd_em_mnt_gnt[b];
+      tmem_aged_mnt_rvalid[b] = rehash_idle && aged_read && tmem_upd_em_mnt_rvalid[b];
+      upd_tmem_em_mnt_req[b]   = !rehash_idle ? rehash_tmem_mnt_req[b] :
+          aged_read ? aged_tmem_mnt_req[b] : em_tmem_mnt_req[b];
+      upd_tmem_em_mnt_write[b] = !rehash_idle ? rehash_tmem_mnt_write[b] :
+          !aged_read && em_tmem_mnt_write[b];
+      upd_tmem_em_mnt_row[b]   = !rehash_idle ? rehash_tmem_mnt_row[b] :
+          aged_read ? aged_tmem_mnt_row : em_tmem_mnt_row[b];
       upd_tmem_em_mnt_wmask[b] = rehash_idle ? em_tmem_mnt_wmask[b] : rehash_tmem_mnt_wmask[b];
       upd_tmem_em_mnt_wdata[b] = rehash_idle ? em_tmem_mnt_wdata[b] : rehash_tmem_mnt_wdata[b];
     end

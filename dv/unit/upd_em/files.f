@@ -12,6 +12,7 @@ rtl/upd/kc_upd_em.sv
 rtl/upd/kc_upd_rehash.sv
 rtl/upd/kc_upd_cmd.sv
 rtl/upd/kc_upd_txn.sv
+rtl/upd/kc_upd_aged.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_txn_chk.sv

@@ -82,6 +82,45 @@ module kc_upd_em_tb;
   // lpm and acl engine ports, to scripted engines that the engine phase switches on
   logic lpm_on;
   logic acl_on;
+  logic audit_on;
+  logic audit_start;
+  logic audit_done;
+  kc_rcode_e audit_code;
+  logic [AXIS_DATA_W-1:0] audit_result;
+  int unsigned audit_starts;
+  int unsigned audit_wait;
+
+  // aging scan stand-in
+  logic scan_idle;
+  logic scan_valid;
+  kc_em_hit_loc_t scan_loc;
+  logic scan_ready;
+  logic evt_aged;
+  bit scan_directed;
+  bit aging_on;
+  int unsigned aged_percent;
+  kc_em_hit_loc_t aged_directed_q[$];
+  tb_rng scan_rng;
+  bit aged_quiet;
+  bit aged_prev;
+  bit aged_rules_ok;
+  int unsigned aged_mark_mem;
+  int unsigned aged_mark_stash;
+  int unsigned aged_offers;
+  int unsigned aged_drops;
+  int unsigned aged_takes;
+  int unsigned aged_skipped;
+  int unsigned aged_failed;
+  int unsigned aged_expected;
+  int unsigned aged_received;
+  int unsigned aged_events;
+  int unsigned aged_wide;
+  int unsigned aged_stash;
+  int unsigned aged_upper;
+  int unsigned aged_static;
+  int unsigned aged_resumes;
+  logic [AXIS_DATA_W-1:0] tail_q[$];
+  int unsigned tail_beats;
   logic lpm_done;
   kc_rcode_e lpm_code;
   logic lpm_change;
@@ -201,6 +240,7 @@ module kc_upd_em_tb;
       .tmem_all_init_done    (init_done),
       .lpm_present           (lpm_on),
       .acl_present           (acl_on),
+      .audit_present         (audit_on),
       .cmd_upd_valid         (cmd_valid),
       .cmd_upd_ready         (cmd_ready),
       .cmd_upd_data          (cmd_data),
@@ -241,8 +281,13 @@ module kc_upd_em_tb;
       .upd_hitmem_clr_valid  (clr_valid),
       .upd_hitmem_clr_loc    (clr_loc),
       .upd_hitmem_clr_wide   (clr_wide),
+      .ctrl_scan_idle        (scan_idle),
+      .scan_ctrl_aged_valid  (scan_valid),
+      .scan_ctrl_aged_loc    (scan_loc),
+      .ctrl_scan_aged_ready  (scan_ready),
       .ctrl_lpm_start        (lpm_start),
       .ctrl_acl_start        (acl_start),
+      .ctrl_audit_start      (audit_start),
       .ctrl_all_hdr          (all_hdr),
       .ctrl_all_beats        (all_beats),
       .ctrl_all_parity       (all_parity),
@@ -257,6 +302,9 @@ module kc_upd_em_tb;
       .acl_ctrl_change       (acl_change),
       .acl_ctrl_log_valid    (acl_log_valid),
       .acl_ctrl_log_row      (acl_log_row),
+      .audit_ctrl_done       (audit_done),
+      .audit_ctrl_code       (audit_code),
+      .audit_ctrl_result     (audit_result),
       .ctrl_lpm_settle_valid (lpm_settle_valid),
       .ctrl_acl_settle_valid (acl_settle_valid),
       .ctrl_all_settle_abort (all_settle_abort),
@@ -274,7 +322,8 @@ module kc_upd_em_tb;
       .upd_host_command      (evt_command),
       .upd_host_receipt_code (evt_receipt_code),
       .upd_host_commit       (evt_commit),
-      .upd_host_abort        (evt_abort)
+      .upd_host_abort        (evt_abort),
+      .upd_host_aged         (evt_aged)
   );
 
   kc_upd_em_tb_mem #(
@@ -338,6 +387,207 @@ module kc_upd_em_tb;
       .x_ctrl_settle_ready  (acl_settle_ready),
       .x_ctrl_settle_idle   (acl_settle_idle)
   );
+
+  // audit stand-in: answers arg[11:8] after a few cycles, result from beat 1 and the cookie
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      audit_done   <= 1'b0;
+      audit_code   <= RC_OK;
+      audit_result <= '0;
+      audit_wait = 0;
+    end else begin
+      audit_done <= 1'b0;
+      if (audit_start) begin
+        audit_starts++;
+        audit_wait = 1 + int'(bp_rng.below(5));
+      end else if (audit_wait > 0) begin
+        audit_wait--;
+        if (audit_wait == 0) begin
+          audit_done   <= 1'b1;
+          audit_code   <= kc_rcode_e'(all_hdr.arg[11:8]);
+          audit_result <= all_beats[0] ^ {48'b0, all_hdr.cookie};
+        end
+      end
+    end
+  end
+
+  // aging scan stand-in: one offer at a time while the controller is idle, dropped if it goes busy
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid <= 1'b0;
+      scan_loc   <= '0;
+      scan_directed = 1'b0;
+    end else if (scan_valid && scan_ready) begin
+      aged_take_model(scan_loc);
+      scan_valid <= 1'b0;
+    end else if (scan_valid && !scan_idle) begin
+      aged_drops++;
+      if (scan_directed) aged_directed_q.push_front(scan_loc);
+      scan_valid <= 1'b0;
+    end else if (!scan_valid && scan_idle) begin
+      kc_em_hit_loc_t loc;
+      loc = '0;
+      scan_directed = (aged_directed_q.size() > 0);
+      if (scan_directed) loc = aged_directed_q.pop_front();
+      else if (aging_on && scan_rng.chance(aged_percent)) loc = aged_pick();
+      if (loc.valid) begin
+        scan_valid <= 1'b1;
+        scan_loc   <= loc;
+        aged_offers++;
+      end
+    end
+  end
+
+  // the candidate as the controller must judge it, from the model
+  function automatic bit aged_keep(kc_em_hit_loc_t loc, output bit wide,
+                                   output logic [EM_KEY_WIDE_W-1:0] key);
+    if (loc.stash) begin
+      kc_stash_entry_t x;
+      x    = model.stash[loc.stash_idx];
+      wide = x.wide;
+      key  = x.key;
+      return (x.state == ST_VALID) && !x.is_static && !x.move_copy;
+    end else begin
+      kc_em_slot_t x;
+      kc_em_slot_t y;
+      int pair;
+      pair = int'(loc.slot) | 1;
+      x    = model.slot[loc.bank][loc.row][loc.slot];
+      y    = model.slot[loc.bank][loc.row][pair];
+      wide = x.wide;
+      key  = x.wide ? {x.key, y.key} : {72'(0), x.key};
+      return (x.state == ST_VALID) && !x.is_static && !x.upper &&
+          !model.poison[loc.bank][loc.row][loc.slot] &&
+          !(x.wide && model.poison[loc.bank][loc.row][pair]);
+    end
+  endfunction
+
+  // a live entry, the upper half of one, a stash entry or any slot; never a backdoor filler,
+  // which the model does not hold as a live key
+  function automatic kc_em_hit_loc_t aged_pick();
+    kc_em_hit_loc_t loc;
+    bit wide;
+    logic [EM_KEY_WIDE_W-1:0] key;
+    loc = '0;
+    loc.valid = 1'b1;
+    if (scan_rng.chance(15)) begin
+      loc.stash = 1'b1;
+      loc.stash_idx = STASH_IDX_W'(scan_rng.below(STASH_N));
+    end else if (scan_rng.chance(70) && (pool_key.size() > 0)) begin
+      loc.bank = EM_BANK_IDX_W'(scan_rng.below(EM_BANKS));
+      loc.row  = EM_ROW_W'(scan_rng.below(EM_ROWS));
+      loc.slot = EM_SLOT_IDX_W'(scan_rng.below(EM_SLOTS));
+      for (int tries = 0; tries < 20; tries++) begin
+        int unsigned pick;
+        int lane;
+        int slot;
+        logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+        logic [EM_ROW_W-1:0] row[EM_CAND];
+        pick = scan_rng.below(pool_key.size());
+        if (!model.live.exists({pool_wide[pick], pool_key[pick]})) continue;
+        locate(pool_key[pick], pool_wide[pick], lane, slot, bank, row);
+        if (lane < 0) continue;
+        loc.bank = bank[lane];
+        loc.row  = row[lane];
+        loc.slot = EM_SLOT_IDX_W'(slot + ((pool_wide[pick] && scan_rng.chance(20)) ? 1 : 0));
+        break;
+      end
+    end else begin
+      loc.bank = EM_BANK_IDX_W'(scan_rng.below(EM_BANKS));
+      loc.row  = EM_ROW_W'(scan_rng.below(EM_ROWS));
+      loc.slot = EM_SLOT_IDX_W'(scan_rng.below(EM_SLOTS));
+    end
+    if (aged_keep(loc, wide, key) && !model.live.exists({wide, key})) loc.valid = 1'b0;
+    return loc;
+  endfunction
+
+  // model step of a taken candidate: skipped, a failed delete, or a delete with its notice
+  function automatic void aged_take_model(kc_em_hit_loc_t loc);
+    bit wide;
+    logic [EM_KEY_WIDE_W-1:0] key;
+    tb_cmd c;
+    tb_expect e;
+    bit paused;
+    aged_takes++;
+    check((exp_q.size() == 0) && !model.txn_open,
+          "aged candidate taken with a command or a transaction outstanding");
+    if (rh_phase) rh_catch_up(int'(rehash_cursor), rehash_active);
+    mem_write_mark  = u_mem.write_count;
+    aged_mark_mem   = u_mem.write_count;
+    aged_mark_stash = u_stash.write_count;
+    clear_q.delete();
+    aged_quiet = 1'b1;
+    if (!aged_keep(loc, wide, key)) begin
+      aged_skipped++;
+      if (!loc.stash && model.slot[loc.bank][loc.row][loc.slot].upper) aged_upper++;
+      if (!loc.stash && model.slot[loc.bank][loc.row][loc.slot].is_static &&
+          (model.slot[loc.bank][loc.row][loc.slot].state == ST_VALID)) begin
+        aged_static++;
+      end
+      return;
+    end
+    paused = model.rh_active && model.rh_paused;
+    c = new();
+    c.build_em(OP_EM_DELETE, wide, 1'b0, '0, key, 16'h0);
+    e = model.run(c);
+    if (e.code != RC_OK) begin
+      aged_failed++;
+      return;
+    end
+    aged_quiet = 1'b0;
+    e.aged = 1'b1;
+    e.info = {14'b0, loc.stash, wide};
+    for (int i = 1; i < c.beats.size(); i++) e.tail.push_back(c.beats[i][AXIS_DATA_W-1:0]);
+    exp_q.push_back(e);
+    aged_expected++;
+    code_expected[RC_OK]++;
+    if (e.commit) commits_expected++;
+    if (wide) aged_wide++;
+    if (loc.stash) aged_stash++;
+    if (paused && !model.rh_paused) aged_resumes++;
+  endfunction
+
+  // the rules of the scan handshake, seen from outside
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (evt_aged) aged_events++;
+      if (scan_ready && !scan_idle) begin
+        aged_rules_ok = 1'b0;
+        $display("AGED [cycle %0d] ready while not idle", cycle);
+      end
+      if (scan_idle && (busy || txn_open || !u_dut.rehash_idle || u_dut.rehash_notice ||
+                        u_dut.aged_q)) begin
+        aged_rules_ok = 1'b0;
+        $display("AGED [cycle %0d] idle while busy", cycle);
+      end
+      if (scan_idle && scan_valid && cmd_ready) begin
+        aged_rules_ok = 1'b0;
+        $display("AGED [cycle %0d] command taken beside an offer", cycle);
+      end
+      if (aged_prev && !u_dut.aged_q && aged_quiet) begin
+        check((u_mem.write_count == aged_mark_mem) && (u_stash.write_count == aged_mark_stash),
+              "skipped or failed aged candidate changes nothing");
+      end
+      aged_prev = u_dut.aged_q;
+    end
+  end
+
+  task automatic aged_directed(kc_em_hit_loc_t loc);
+    int unsigned mark;
+    int unsigned waited;
+    mark = aged_takes;
+    loc.valid = 1'b1;
+    aged_directed_q.push_back(loc);
+    waited = 0;
+    while ((aged_takes == mark) || u_dut.aged_q || (exp_q.size() > 0)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WATCHDOG_CYCLES) begin
+        check(1'b0, "aged candidate never finished");
+        finish_run();
+      end
+    end
+  endtask
 
   kc_upd_em_tb_stash u_stash (
       .clk              (clk),
@@ -625,12 +875,14 @@ module kc_upd_em_tb;
       return;
     end
     e = exp_q.pop_front();
-    received++;
+    if (e.aged) aged_received++;
+    else received++;
+    foreach (e.tail[i]) tail_q.push_back(e.tail[i]);
 
     check(
-        (hdr.opcode == kc_opcode_e'(e.cmd.opcode)) && (hdr.code == e.code) &&
-          (hdr.cookie == e.cmd.cookie) && (hdr.epoch == e.epoch_after) && (hdr.info == '0) &&
-          rcpt_last,
+        (hdr.opcode == (e.aged ? OP_AGED : kc_opcode_e'(e.cmd.opcode))) && (hdr.code == e.code) &&
+          (hdr.cookie == e.cmd.cookie) && (hdr.epoch == e.epoch_after) && (hdr.info == e.info) &&
+          (rcpt_last == (e.tail.size() == 0)),
         $sformatf(
         "receipt of %s cookie %h: got op %h code %0d cookie %h epoch %0d, expected op %h code %0d epoch %0d",
         e.cmd.label,
@@ -977,7 +1229,18 @@ module kc_upd_em_tb;
       if (clr_valid && u_dut.rehash_idle) clear_q.push_back('{loc: clr_loc, wide: clr_wide});
       if ((exp_q.size() > 0) && exp_q[0].observe && exp_q[0].has_cands) observe(exp_q[0]);
       if ((exp_q.size() > 0) && (exp_q[0].moved_key.size() > 0)) observe_moved(exp_q[0]);
-      if (rcpt_valid && rcpt_ready) begin
+      if (rcpt_valid && rcpt_ready && (tail_q.size() > 0)) begin
+        logic [AXIS_DATA_W-1:0] want;
+        want = tail_q.pop_front();
+        tail_beats++;
+        check((rcpt_data == want) && (rcpt_last == (tail_q.size() == 0)), $sformatf(
+              "receipt beat %h last %0d, expected %h last %0d",
+              rcpt_data,
+              rcpt_last,
+              want,
+              tail_q.size() == 0
+              ));
+      end else if (rcpt_valid && rcpt_ready) begin
         kc_rcpt_hdr_t hdr;
         hdr = kc_rcpt_hdr_t'(rcpt_data);
         if ((hdr.opcode == OP_REHASH) && ((exp_q.size() == 0) || (exp_q[0].cmd.opcode != OP_REHASH) ||
@@ -2150,16 +2413,15 @@ module kc_upd_em_tb;
       wait_rcpt();
       full_check("while the rehash is paused");
 
-      // a delete resumes it, and the same row fails again
+      // an aged delete resumes it, and the same row fails again
       notices_full = rh_notices_full;
       begin
-        int pick;
-        pick = find_bucket_key();
-        if (pick >= 0) begin
-          issue_sync(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
-          check(e.code == RC_OK, "delete while paused");
-          wait_rcpt();
-        end
+        int unsigned resumes;
+        kc_em_hit_loc_t loc;
+        resumes = aged_resumes;
+        check(aged_bucket_loc(loc), "aged delete while paused: a live entry in its bucket");
+        aged_directed(loc);
+        check(aged_resumes == resumes + 1, "aged delete while paused resumes the rehash");
       end
       wait_cycles(2000);
       wait_rehash_quiet();
@@ -2507,6 +2769,171 @@ module kc_upd_em_tb;
     return c;
   endfunction
 
+  function automatic tb_cmd audit_cmd(kc_rcode_e answer);
+    tb_cmd c;
+    c = new();
+    c.build_audit(answer, {stim_rng.next(), stim_rng.next()}, next_cookie());
+    return c;
+  endfunction
+
+  // a live entry outside the stash that an aged delete removes
+  function automatic bit aged_bucket_loc(output kc_em_hit_loc_t loc);
+    loc = '0;
+    for (int tries = 0; tries < 10000; tries++) begin
+      int unsigned pick;
+      int lane;
+      int slot;
+      logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+      logic [EM_ROW_W-1:0] row[EM_CAND];
+      bit wide;
+      logic [EM_KEY_WIDE_W-1:0] key;
+      pick = stim_rng.below(pool_key.size());
+      if (!model.live.exists({pool_wide[pick], pool_key[pick]})) continue;
+      locate(pool_key[pick], pool_wide[pick], lane, slot, bank, row);
+      if (lane < 0) continue;
+      loc.valid = 1'b1;
+      loc.bank  = bank[lane];
+      loc.row   = row[lane];
+      loc.slot  = EM_SLOT_IDX_W'(slot);
+      if (aged_keep(loc, wide, key)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // aged deletes from the scan stand-in, alone, between commands and next to errors
+  task automatic phase_aging();
+    tb_expect e;
+    kc_em_hit_loc_t loc;
+    int unsigned mark;
+    int live_stash;
+    wait_idle();
+
+    // offers into an idle controller
+    aging_on     = 1'b1;
+    aged_percent = 20;
+    wait_cycles(20000);
+
+    // offers between commands and transactions, whose model step runs where they start
+    for (int n = 0; n < 400; n++) begin
+      int unsigned pick;
+      pick = stim_rng.below(pool_key.size());
+      if (stim_rng.chance(10)) begin
+        issue_sync(txn_cmd(OP_BEGIN, stim_rng.chance(50)), e);
+        for (int i = int'(stim_rng.below(3)); i >= 0; i--) begin
+          pick = stim_rng.below(pool_key.size());
+          issue_sync(em_cmd(
+                     stim_rng.chance(
+                         50
+                     ) ? OP_EM_INSERT : OP_EM_DELETE,
+                     pool_wide[pick],
+                     pool_key[pick],
+                     random_value()
+                     ), e);
+        end
+        issue_sync(txn_cmd(stim_rng.chance(75) ? OP_COMMIT : OP_ABORT), e);
+      end else if (stim_rng.chance(60)) begin
+        issue_sync(em_cmd(OP_EM_INSERT, pool_wide[pick], pool_key[pick], random_value()), e);
+      end else begin
+        issue_sync(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+      end
+      if (stim_rng.chance(50)) wait_rcpt();
+      if (stim_rng.chance(30)) wait_cycles(int'(stim_rng.below(100)));
+    end
+    wait_rcpt();
+    aging_on = 1'b0;
+    wait_idle();
+    while (scan_valid || u_dut.aged_q) @(posedge clk);
+    wait_cycles(2);
+    full_check("after aged deletes");
+
+    // an uncorrectable slot of the candidate skips it, one in another candidate row fails the delete
+    if (aged_bucket_loc(loc)) begin
+      mark = aged_skipped;
+      bd_poison(loc.bank, loc.row, int'(loc.slot), 1'b1);
+      aged_directed(loc);
+      bd_poison(loc.bank, loc.row, int'(loc.slot), 1'b0);
+      check(aged_skipped == mark + 1, "aged candidate with an uncorrectable slot is skipped");
+    end
+    for (int t = 0; t < 4; t++) begin
+      logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+      logic [EM_ROW_W-1:0] row[EM_CAND];
+      bit wide;
+      logic [EM_KEY_WIDE_W-1:0] key;
+      int other;
+      if (!aged_bucket_loc(loc)) break;
+      void'(aged_keep(loc, wide, key));
+      model.cands(key, wide, bank, row);
+      other = -1;
+      for (int c = 0; c < EM_CAND; c++) begin
+        if ((other < 0) && ((bank[c] != loc.bank) || (row[c] != loc.row))) other = c;
+      end
+      if (other < 0) continue;
+      mark = aged_failed;
+      bd_poison(bank[other], row[other], t, 1'b1);
+      aged_directed(loc);
+      bd_poison(bank[other], row[other], t, 1'b0);
+      check(aged_failed == mark + 1,
+            "aged delete with an uncorrectable candidate row sends nothing");
+    end
+
+    // every live stash entry, including wide ones
+    live_stash = 0;
+    for (int i = 0; i < STASH_N; i++) begin
+      kc_stash_entry_t x;
+      x = model.stash[i];
+      if ((x.state == ST_VALID) && model.live.exists({x.wide, x.key})) begin
+        live_stash++;
+        loc = '0;
+        loc.stash = 1'b1;
+        loc.stash_idx = STASH_IDX_W'(i);
+        aged_directed(loc);
+      end
+    end
+    wait_idle();
+    full_check("after aged deletes of uncorrectable and stash entries");
+
+    $display(
+        "aged: offers %0d, drops %0d, taken %0d, skipped %0d (upper %0d, static %0d), failed %0d, deleted %0d (wide %0d, stash %0d), live stash entries %0d",
+        aged_offers, aged_drops, aged_takes, aged_skipped, aged_upper, aged_static, aged_failed,
+        aged_expected, aged_wide, aged_stash, live_stash);
+    check(
+        (aged_expected >= 100) && (aged_wide >= 20) && (aged_skipped >= 100) &&
+              (aged_upper >= 5) && (aged_static >= 5) && (aged_failed >= 1) &&
+              (aged_stash >= 1) && (aged_drops >= 1),
+        "aged scenario counts");
+  endtask
+
+  // two-beat audit receipts under backpressure, and an audit refused inside a transaction
+  task automatic phase_audit();
+    tb_expect    e;
+    int unsigned starts;
+    int unsigned beats;
+    wait_idle();
+    audit_on            = 1'b1;
+    model.audit_present = 1'b1;
+    starts              = audit_starts;
+    beats               = tail_beats;
+    for (int n = 0; n < 40; n++) begin
+      e = issue(audit_cmd(stim_rng.chance(75) ? RC_OK : RC_BAD_COMMAND));
+      throttle(3);
+    end
+    wait_idle();
+    check(audit_starts == starts + 40, $sformatf("audit starts %0d", audit_starts - starts));
+    check(tail_beats > beats, "no two-beat audit receipt seen");
+
+    starts = audit_starts;
+    for (int t = 0; t < 4; t++) begin
+      e = issue(txn_cmd(OP_BEGIN, t[0]));
+      e = issue(audit_cmd(RC_OK));
+      e = issue(txn_cmd(t[1] ? OP_ABORT : OP_COMMIT));
+      wait_idle();
+    end
+    check(audit_starts == starts, "audit started inside a transaction");
+    check(tail_q.size() == 0, "receipt beats missing");
+    audit_on            = 1'b0;
+    model.audit_present = 1'b0;
+  endtask
+
   // the generic engine ports: starts, codes, log rows from two engines, settle and abort routing
   task automatic phase_engines();
     tb_expect e;
@@ -2649,6 +3076,30 @@ module kc_upd_em_tb;
     init_done = 1'b0;
     lpm_on = 1'b0;
     acl_on = 1'b0;
+    audit_on = 1'b0;
+    audit_starts = 0;
+    tail_beats = 0;
+    scan_rng = new(SEED + 5);
+    aging_on = 1'b0;
+    aged_percent = 0;
+    aged_quiet = 1'b0;
+    aged_prev = 1'b0;
+    aged_rules_ok = 1'b1;
+    aged_mark_mem = 0;
+    aged_mark_stash = 0;
+    aged_offers = 0;
+    aged_drops = 0;
+    aged_takes = 0;
+    aged_skipped = 0;
+    aged_failed = 0;
+    aged_expected = 0;
+    aged_received = 0;
+    aged_events = 0;
+    aged_wide = 0;
+    aged_stash = 0;
+    aged_upper = 0;
+    aged_static = 0;
+    aged_resumes = 0;
     if ($test$plusargs("trace")) begin
       $dumpfile("kc_upd_em_tb.fst");
       $dumpvars(0, kc_upd_em_tb);
@@ -2705,6 +3156,8 @@ module kc_upd_em_tb;
     phase_rehash();
     phase_txn();
     phase_engines();
+    phase_audit();
+    phase_aging();
 
     wait_idle();
     check(command_events == issued, $sformatf(
@@ -2735,6 +3188,13 @@ module kc_upd_em_tb;
         seen_chain, seen_chain_moves, seen_rollback, seen_compact, seen_too_long, move_checks);
     check(stream_ok, "receipt stream rules");
     check(received == issued, $sformatf("%0d receipts for %0d commands", received, issued));
+    check(aged_rules_ok, "aging scan handshake rules");
+    check((aged_received == aged_expected) && (aged_events == aged_expected), $sformatf(
+          "%0d aged notices and %0d aged events for %0d aged deletes",
+          aged_received,
+          aged_events,
+          aged_expected
+          ));
     // the stimulus must keep reaching every case it is meant to cover
     check(
         (seen_stash_add >= 10) && (seen_wide_add >= 50) && (seen_narrow_add >= 50) &&

@@ -176,6 +176,22 @@ package kc_upd_em_tb_pkg;
       end
     endfunction
 
+    // audit for the scripted stand-in: arg[11:8] is the code it answers
+    function void build_audit(kc_rcode_e answer, logic [63:0] range, logic [15:0] ck);
+      opcode    = OP_AUDIT;
+      flags     = '0;
+      cookie    = ck;
+      arg       = {20'b0, 4'(answer), 8'b0};
+      key       = '0;
+      key[63:0] = range;
+      wide      = 1'b0;
+      malformed = 1'b0;
+      label     = "audit";
+      beats.delete();
+      beats.push_back({1'b0, opcode, flags, cookie, arg});
+      beats.push_back({1'b1, range});
+    endfunction
+
     function void build_rehash(bit way, logic [31:0] seed, logic [15:0] ck);
       opcode    = OP_REHASH;
       flags     = {7'b0, way};
@@ -238,9 +254,14 @@ package kc_upd_em_tb_pkg;
     bit                                  aborted;
     bit                                  rewrite;
     bit                                  clear_pending;
+    // receipt beats after the header
+    logic            [  AXIS_DATA_W-1:0] tail           [      $];
     bit                                  readd;
     tb_key_t                             moved_key      [      $];
     tb_value_t                           moved_value    [      $];
+    // an aged delete answers with a notice instead of a receipt
+    bit                                  aged;
+    bit              [             15:0] info;
   endclass
 
   // a row handed to a scripted engine by the settle or abort walk
@@ -303,6 +324,7 @@ package kc_upd_em_tb_pkg;
     kc_txn_row_t                   eng_log       [       $];
     bit                            lpm_present;
     bit                            acl_present;
+    bit                            audit_present;
     tb_undo_value_t                live_undo     [tb_key_t];
 
     function new(int depth);
@@ -333,6 +355,7 @@ package kc_upd_em_tb_pkg;
       log_used      = 0;
       lpm_present   = 1'b0;
       acl_present   = 1'b0;
+      audit_present = 1'b0;
       foreach (slot[b, r, s]) begin
         slot[b][r][s]   = '0;
         poison[b][r][s] = 1'b0;
@@ -754,6 +777,15 @@ package kc_upd_em_tb_pkg;
       end else if (cmd.opcode inside {OP_LPM_INSERT, OP_LPM_DELETE, OP_SET_SPLIT, OP_ACL_INSERT,
                                       OP_ACL_DELETE, OP_ACL_GROUP}) begin
         run_engine(cmd, e);
+      end else if (cmd.opcode == OP_AUDIT) begin
+        // refused inside a transaction without starting the engine
+        e.observe = 1'b0;
+        if (!audit_present || txn_open) begin
+          e.code = RC_BAD_COMMAND;
+        end else begin
+          e.code = kc_rcode_e'(cmd.arg[11:8]);
+          if (e.code == RC_OK) e.tail.push_back(cmd.key[63:0] ^ {48'b0, cmd.cookie});
+        end
       end else if (cmd.opcode == OP_REHASH) begin
         e.observe = 1'b0;
         if (rh_active) begin
