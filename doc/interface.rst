@@ -1324,8 +1324,8 @@ Commands are sequences of 64-bit beats on ``s_axis_cmd``, the last one marked by
      - ``arg[12:0]`` the new split row. See `ALPM tables`_.
    * - ``AUDIT``
      - 0x42
-     - 
-     - Not built in the current release.
+     - 2
+     - ``flags[0]`` check only, ``arg[3:0]`` the table, beat 1 the row range. See `Audit`_.
 
 A command is malformed when its opcode is not one listed as built, when it has fewer or more beats than its opcode
 and flags require, or when a zero-padding bit of a key beat is set. A ``BEGIN``, ``COMMIT`` or ``ABORT`` of more than
@@ -1342,8 +1342,9 @@ it is full.
 Receipts
 --------
 
-Every command, malformed or not, gets exactly one receipt, and receipts leave in command order. A rehash also sends
-notices, which are receipts of their own (see `Receipts of a rehash`_). A receipt is one beat with ``tlast`` set:
+Every command, malformed or not, gets exactly one receipt, and receipts leave in command order. A rehash and the aging
+scan also send notices, which are receipts of their own (see `Receipts of a rehash`_ and `Aged deletes`_). A receipt
+starts with a header beat:
 
 .. list-table::
    :header-rows: 1
@@ -1366,7 +1367,7 @@ notices, which are receipts of their own (see `Receipts of a rehash`_). A receip
      - Committed epoch after the command.
    * - ``info``
      - 15:0
-     - Zero, except in a rehash notice.
+     - Zero, except in a rehash or ``AGED`` notice.
 
 .. list-table::
    :header-rows: 1
@@ -1405,6 +1406,45 @@ notices, which are receipts of their own (see `Receipts of a rehash`_). A receip
 
 The receipt queue holds 64 beats. When it is full, the engine stops before its next receipt and takes no further
 command, so receipts are never lost. Backpressure on ``m_axis_rcpt_tready`` can therefore stall the command stream.
+
+Receipts of more than one beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A receipt starts with the header beat (``kc_rcpt_hdr_t``) and can carry up to three more beats. ``tlast`` is high
+on the last beat of a receipt and low on every other beat, so a one-beat receipt has ``tlast`` high on its header.
+The number of beats follows from the header alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Receipt
+     - Beats
+     - Contents after the header
+   * - ``AUDIT`` answered ``OK``
+     - 2
+     - the audit result
+   * - ``AGED`` notice, ``info`` bit 0 clear (72-bit key)
+     - 3
+     - key bits 63:0, then key bits 71:64 in the low byte
+   * - ``AGED`` notice, ``info`` bit 0 set (144-bit key)
+     - 4
+     - key bits 63:0, 127:64, then 143:128 in the low 16 bits
+   * - every other receipt and notice
+     - 1
+     - none
+
+A malformed command that carries opcode 0x50 is answered with a one-beat ``BAD_COMMAND`` receipt that echoes the
+opcode. Only an ``AGED`` receipt with code ``OK`` has key beats.
+
+The block offers the header only when the receipt queue has room for every beat of the receipt. The beats then
+follow one another in order, and no other receipt or notice is placed between them. A receipt is counted once, in
+``RECEIPTS`` by the code of its header, when its last beat is taken.
+
+Receipts leave in the order in which the block finished the work they report. A notice (``REHASH`` or ``AGED``)
+leaves before the receipt of every command that starts after it. Because an aged entry is removed only while the
+block is idle and no transaction is open, an ``AGED`` notice never falls inside a transaction and never between the
+beats of another receipt. An ``AUDIT`` receipt follows every ``AGED`` notice of a delete finished before the audit
+started, and the audit sees the table after those deletes.
 
 Exact-match commands
 ~~~~~~~~~~~~~~~~~~~~
@@ -1841,8 +1881,8 @@ correctable one.
 When the update engine rewrites a row, slots that the command does not change are written back corrected if they were
 correctable and unchanged (still uncorrectable) if they were not, so a detected error is never turned into a clean
 wrong entry. A correctable slot therefore becomes clean at the next write of its row, and an uncorrectable slot stays
-uncorrectable. In the current release nothing clears an uncorrectable slot, so a key whose buckets hold one can
-neither be inserted nor deleted.
+uncorrectable. Only a scrubbing ``AUDIT`` clears an uncorrectable EM, VRF-default or ACL slot (see `Audit`_). Until
+then a key whose buckets hold one can neither be inserted nor deleted.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -1885,6 +1925,196 @@ whatever the write puts in that slot, changed or not. Arm clears itself when the
 A bit position beyond the codeword flips nothing, and two equal positions cancel. A slot number beyond the row flips
 nothing, but the write still takes the arm. Other table numbers arm nothing that a write takes.
 
+Audit
+~~~~~
+
+``AUDIT`` reads every slot of one table over a range of rows, in every bank of that table, and returns a digest of
+the live entries together with the number of live, corrected and uncorrectable slots. In the same pass it scrubs the
+range: a slot read with a corrected single-bit error is written back clean, and an uncorrectable slot of the EM, VRF
+or ACL table is cleared to empty. The stash, the L1 pivots and the ACL overflow array are flop arrays and are not
+audited.
+
+The audit runs only while no transaction is open and no commit, settle or abort is in progress. While it runs it
+owns the maintenance ports of the audited table, and no command, rehash row or aging delete starts. Lookups
+continue and see no difference, because the audit changes only slots that a lookup already reads as their
+corrected value or treats as empty.
+
+Audit command
+^^^^^^^^^^^^^
+
+``AUDIT`` (opcode 0x42) has two beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``flags[0]``
+     - beat 0, 48
+     - Check only. When set, the audit reads and reports but writes nothing.
+   * - ``arg[3:0]``
+     - beat 0, 3:0
+     - Table: 0 EM, 1 L2, 2 L3, 3 VRF defaults, 4 ACL. Other ``arg`` bits and flags are ignored.
+   * - First row
+     - beat 1, 12:0
+     - First row of the range, in every bank of the table.
+   * - Last row
+     - beat 1, 28:16
+     - Last row of the range, inclusive.
+   * - Padding
+     - beat 1, 15:13 and 63:29
+     - Zero.
+
+The rows of a table are numbered as its banks are: EM 0 to 1,023, L2 0 to 319, L3 0 to 6,143 (in both halves),
+VRF 0 to 4,095 (the VRF number) and ACL 0 to 63. A table number above 4, a set padding bit, a first row above the
+last row or a last row beyond the table makes the command malformed. It is answered with ``BAD_COMMAND`` and
+reads nothing.
+
+An ``AUDIT`` sent while a transaction is open is answered with ``BAD_COMMAND`` and changes nothing. In an
+all-or-nothing transaction it therefore counts as a failed command. An ``AUDIT`` that arrives while the rehash is
+between rows waits for the row boundary, like any command.
+
+Audit receipt
+^^^^^^^^^^^^^
+
+An audit answered ``OK`` returns a receipt of two beats. The first is the usual receipt header with ``tlast`` clear,
+carrying the committed epoch (the audit does not move it) and ``info`` zero. The second carries the result and
+``tlast``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``crc_sum``
+     - 63:32
+     - Sum modulo 2\ :sup:`32` of the digest of every live slot in the range.
+   * - ``live_count``
+     - 31:16
+     - Number of live slots, saturating at 65,535.
+   * - ``corrected``
+     - 15:8
+     - Number of slots read with a corrected error, saturating at 255.
+   * - ``uncorrectable``
+     - 7:0
+     - Number of slots read as uncorrectable, saturating at 255.
+
+A malformed or refused ``AUDIT`` gets the usual one-beat receipt. The counts describe the table as read, before the
+scrub, so a second audit of the same range returns the same digest and live count, zero corrected slots, and as
+uncorrectable only the L2 and L3 slots that the scrub leaves as stored. Only an L3 range of more than 2,047 rows can
+hold more than 65,535 live slots.
+
+Digest
+^^^^^^
+
+A slot is live when its word is not uncorrectable and its state says it holds an entry: ``state`` valid for EM, L3
+and ACL slots, ``valid`` set for an L2 pivot and ``cur_valid`` set for a VRF default word. Pending states do not occur
+while the audit runs and are not live. An EM slot whose ``wide`` bit is set and whose partner slot (slot number
+exclusive-or 1) is uncorrectable is not live either.
+
+The digest of a live slot is the standard CRC-32 (polynomial 0x04C11DB7 in reflected form 0xEDB88320, initial
+value 0xFFFFFFFF, final inversion, the same function as zlib's ``crc32``). Its input is the slot's digest fields,
+concatenated in the order below with the first field most significant, taken as one unsigned number and written
+most significant byte first in the number of bytes given. Unused top bits are zero. State, parity tag, generation
+bit and ECC bits are never part of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 70 9 9
+
+   * - Table
+     - Digest fields, most significant first (width in bits)
+     - Bits
+     - Bytes
+   * - EM
+     - ``wide`` (1), ``upper`` (1), ``is_static`` (1), ``result`` (24), ``key`` (72)
+     - 99
+     - 13
+   * - L2
+     - ``len`` (7), ``key`` (76), ``bkt_valid`` (1), ``bkt`` (14), ``def_valid`` (1), ``def_nexthop`` (16)
+     - 115
+     - 15
+   * - L3
+     - ``len`` (7), ``addr`` (32), ``nexthop`` (16)
+     - 55
+     - 7
+   * - VRF
+     - ``cur_nexthop`` (16)
+     - 16
+     - 2
+   * - ACL
+     - ``wide`` (1), ``priority`` (16), ``rule_id`` (16), ``action`` (24), ``value`` (320)
+     - 377
+     - 48
+
+Every slot counts on its own. A 144-bit EM entry contributes its two slots, told apart by ``upper``, and an IPv6
+route contributes slot *s* of both L3 halves. The digest does not depend on where a slot lies, so moving an entry to
+another slot leaves the sum unchanged.
+
+Scrub
+^^^^^
+
+Each row of the range that holds a corrected slot or a slot to clear is rewritten with one row write. The write
+masks the cleared slots, whose new content is all zero (the empty encoding), and the row write's merge puts every
+other slot back corrected, or as its stored codeword if it is uncorrectable (see `Error handling`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Table
+     - Corrected slot
+     - Uncorrectable slot
+   * - EM
+     - Written back clean.
+     - Cleared. The partner of a cleared slot whose ``wide`` bit is set is cleared in the same write.
+   * - L2
+     - Written back clean.
+     - Left as stored.
+   * - L3
+     - Written back clean.
+     - Left as stored.
+   * - VRF
+     - Written back clean.
+     - Cleared, both family words independently.
+   * - ACL
+     - Written back clean.
+     - Cleared.
+
+With error injection armed for the audited table, the first row write of the scrub takes the injection. Every
+erroneous word the audit reads sets the matching ``IRQ_STATUS`` bit and is offered to the error log, as for any read
+by the update engine. ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` count lookup reads only and do not change.
+
+A cleared slot is free for the next insert. Its hit and age bits are left as they are and are cleared by the next
+placement, and the aging scan skips it because it is empty. After an audit that scrubs all 64 rows of the ACL table,
+the ACL engine takes the number of live slots of each bank as its rule count for that bank, so a bank whose last
+rule was cleared can be given to another group.
+
+Duration
+^^^^^^^^
+
+The audit reads one bank row per cycle for the EM, VRF and ACL tables and one bank row every four cycles for L2 and
+L3, in row order with all banks of a row before the next row. A scrubbed row costs no extra cycles unless the bank's
+port is still busy with its write when the next row of that bank is due. A full-table audit therefore takes at
+least 8,192 cycles for EM, 5,120 for L2, 49,152 for L3, 4,096 for VRF and 2,048 for ACL, plus a few cycles to drain.
+A lookup stream that reads other rows of the same sub-bank can delay it, as for every maintenance access.
+
+Audit limitations
+^^^^^^^^^^^^^^^^^
+
+* An uncorrectable L3 route slot is reported and left as stored. Clearing it would change LPM answers and the
+  defaults copied from the bucket, which the rule for cleared route slots in `Rules for parts not yet built`_
+  requires the ALPM engine to recompute in one commit.
+* An uncorrectable L2 pivot is reported and left as stored, because clearing it would orphan its bucket.
+* The two halves of an IPv6 route are audited as independent slots. A half whose partner is uncorrectable is still
+  live.
+* ``EM_COUNT`` is not changed when the audit clears an EM slot, because the content of an uncorrectable slot is
+  unknown.
+
 Hit and age bits
 ~~~~~~~~~~~~~~~~
 
@@ -1897,9 +2127,123 @@ The bits of one row, or of one stash entry, can be read through ``HIT_WIN_ADDR``
 row is in bits 3\ *s* + 2 : 3\ *s* of ``HIT_WIN_DATA``, the hit bit in bit 3\ *s* and the age above it. A stash entry
 is in bits 2:0. The read does not change the bits.
 
-The aging scan that ages these bits and removes idle entries is built as a unit with its registers (``AGING_CTRL``,
-``AGING_INTERVAL``, ``AGING_STATUS``), but the command path does not yet take its aged entries, so in this release the
-scan never steps, ``AGING_STATUS`` stays 0 and no ``AGED`` receipt is sent.
+Aging scan
+^^^^^^^^^^
+
+While ``AGING_CTRL.enable`` is set, the aging scan walks the hit and age bits in steps. Each step covers one row, in
+the order bank 0 row 0 to bank 7 row 1,023, and then one stash entry, entries 0 to 63. After stash entry 63 the walk
+starts again at bank 0 row 0 and ``AGING_STATUS.passes`` increments. In a step every slot of the row is aged:
+
+* a slot whose hit bit is set gets hit bit 0 and age 0,
+* any other slot gets its age incremented, and an age of 3 stays 3.
+
+A step starts at least ``AGING_INTERVAL`` cycles after the start of the previous one, and only while no transaction is
+open and no command, notice, settle or rehash row is in progress. Hit-bit updates of lookups and of the update engine
+go first, so a step waits for a cycle without one. A lookup stream that hits in every cycle therefore holds the scan,
+and a held scan ages nothing.
+
+An entry whose age reaches ``AGING_CTRL.limit`` (1 to 3) in a step is removed when it is valid and not static. The
+entry is deleted as an ``EM_DELETE`` in a transaction of its own, with its own commit, before any later command starts,
+and the block sends an ``AGED`` receipt that carries the key. A 144-bit entry is removed once. With limit *L*, an
+entry that lookups do not hit is removed in the *L*-th step of its row after it was placed, or in the (*L* + 1)-th step
+after its last hit. A limit of 1 can therefore remove an entry in the first step of its row after the insert.
+
+A command that starts between the step of a row and the removal of its aged entries postpones those removals to the
+next pass, because their age stays at or above the limit. A lookup hit that arrives after the step of its row does not
+save an entry that the step found aged. A delete that fails, for example on an uncorrectable word in one of the key's
+buckets, changes nothing and sends no receipt.
+
+Which entries are removed depends on when the steps run, so a model cannot predict the ``AGED`` receipts. It can check
+that each one names a valid, non-static key of the table at the previous epoch, that its epoch is one above that
+epoch, and that the key is absent from the table of the new epoch.
+
+Receipts of the aging scan
+""""""""""""""""""""""""""
+
+An ``AGED`` receipt answers no command. It has opcode ``AGED`` (0x50), code ``OK``, cookie 0 and the epoch of the
+commit that removed the entry, and it leaves before the receipt of every command that starts after the removal. It is
+counted in ``RECEIPTS[0]``, ``AGED`` and ``COMMITS``, but not in ``COMMANDS``. The key follows in the layout of
+``EM_INSERT``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 70 20
+
+   * - Beat
+     - Contents
+     - ``tlast``
+   * - 0
+     - Receipt header, ``info`` bit 0 set for a 144-bit key, bit 1 set when the entry was in the stash, other bits 0.
+     - 0
+   * - 1
+     - key[63:0]
+     - 0
+   * - 2
+     - 72-bit key: {56 zero bits, key[71:64]}. 144-bit key: key[127:64].
+     - 1 for a 72-bit key
+   * - 3
+     - 144-bit key only: {48 zero bits, key[143:128]}.
+     - 1
+
+Aged deletes
+^^^^^^^^^^^^
+
+The aging scan offers the entries it found aged to the update controller, one at a time. An offer names a location,
+either a bank, row and slot, or a stash index. The controller decides whether the location holds an entry that
+may be removed, and removes it.
+
+The controller accepts offers only while it is idle. It is idle while all of the following hold:
+
+* no transaction is open,
+* no command is being received, is running or waits for its receipt,
+* no rehash row, commit drain, settle or abort walk is in progress and no rehash notice waits,
+* the rehash is either inactive or paused,
+* the initialization sweep has ended.
+
+The idle indication to the scan is registered. It rises in the cycle after these conditions are first met, and
+it falls in the cycle after the controller takes a command header or an offer. An offer that is present while the
+controller is idle is taken in that cycle, so it goes ahead of a command waiting in the command stream and of
+the next rehash row. A command header is not accepted in a cycle in which an offer is present and the controller
+is idle.
+
+Removal
+"""""""
+
+A taken offer is handled as follows:
+
+1. For a row location, the row is read once through the EM maintenance port. For a stash location, the stash
+   entry is read from the stash flops.
+2. The offer is skipped, with no write, receipt or count, when one of the conditions in the table below holds.
+3. Otherwise the key of the entry is deleted exactly as an ``EM_DELETE`` sent outside a transaction, with the key
+   width of the entry. The delete is a transaction of its own, with its own commit, drain and settle.
+4. When the delete succeeds, the ``AGED`` notice is sent and ``AGED`` is counted once. When it fails, for example
+   because another bucket of the key holds an uncorrectable word, nothing changes and nothing is sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Location
+     - Skipped when
+   * - Row slot
+     - the slot is not ``VALID``, is static, or has ``upper`` set (the odd half of a 144-bit pair, which is offered
+       through its even slot), or the read reports an uncorrectable word in the slot or, for a 144-bit entry, in
+       the other half of the pair
+   * - Stash entry
+     - the entry is not ``VALID``, is static, or is the copy of a cuckoo move
+
+For a 144-bit entry the key is taken from both slots of the pair, bits 143:72 from the even slot and bits 71:0
+from the odd slot. The hit and age bits of a removed entry are left as they are, and the next placement in that
+slot clears them.
+
+An aged delete counts in ``RECEIPTS[0]``, ``AGED`` and ``COMMITS``, and not in ``COMMANDS``. For a paused rehash it
+counts as an ``EM_DELETE`` answered ``OK``, so its commit resumes the rehash.
+
+While the controller removes an entry, ``STATUS.busy`` is set and no command, rehash row or audit starts. The
+command stream is held back, and commands that arrive meanwhile are taken after the notice has been sent.
+
+While a rehash is active and not paused, the controller starts the next rehash row at every row boundary and is
+never idle in between. The aging scan therefore makes no step until the rehash ends or pauses. A continuous
+stream of commands holds the scan in the same way.
 
 Rules for parts not yet built
 -----------------------------
@@ -1932,6 +2276,15 @@ Where requests meet
      - The clear wins, and the hit update is dropped and counted, whichever slot it names.
    * - A command and the init sweep
      - The command waits until the sweep has ended.
+   * - A lookup hit and an aging step of the same row
+     - The hit goes first and the step waits. A hit in any later cycle is applied after the step, so it is never
+       lost.
+   * - A command and the aging scan
+     - A step starts only while no command or transaction is in progress. A command that starts after a step and
+       before the removal of that row's aged entries postpones those removals to the next pass.
+   * - A command, an aged entry and an audit
+     - Each waits for the one in progress. An offered aged entry goes ahead of a waiting command and the next rehash
+       row. While an audit runs, no command, rehash row or aged delete starts.
    * - An AXI4-Lite access in the first cycle after reset
      - Not accepted until the internal reset has released; then as stated in `Clock and reset`_.
    * - A seed write and a command in progress or an open transaction
