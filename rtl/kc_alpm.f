@@ -61,6 +61,7 @@ rtl/upd/kc_upd_audit_digest.sv
 rtl/upd/kc_upd_audit.sv
 rtl/upd/kc_upd_audit_mux_bank.sv
 rtl/upd/kc_upd_audit_mux.sv
+rtl/acl/kc_acl_hit.sv
 rtl/upd/kc_upd_scan.sv
 rtl/host/kc_host_cmd.sv
 rtl/host/kc_host_regs_cnt.sv

@@ -34,5 +34,10 @@ rtl/chk/kc_acl_lkp_chk.sv
 rtl/chk/kc_acl_ovf_chk.sv
 rtl/chk/kc_tmem_acl_chk.sv
 rtl/chk/kc_acl_bind.sv
+rtl/chk/kc_acl_hit_chk.sv
+rtl/chk/kc_acl_win_chk.sv
+rtl/chk/kc_acl_ovf_win_chk.sv
+rtl/chk/kc_upd_em_move_chk.sv
+rtl/chk/kc_hit_bind.sv
 rtl/chk/kc_alpm_chk.sv
 rtl/chk/kc_alpm_bind.sv

@@ -25,6 +25,8 @@
 #define KC_REG_HIT_WIN_ADDR       0x0064u
 #define KC_REG_HIT_WIN_DATA       0x0068u
 #define KC_REG_LPM_SPLIT          0x006Cu
+#define KC_REG_ACL_HIT_WIN_ADDR   0x0070u
+#define KC_REG_ACL_HIT_WIN_DATA   0x0074u
 #define KC_REG_WIN_DATA(w)        (0x0080u + 4u * (unsigned)(w))
 #define KC_REG_RANGE_BOUNDS(n)    (0x0100u + 8u * (unsigned)(n))
 #define KC_REG_RANGE_SEL(n)       (0x0104u + 8u * (unsigned)(n))
@@ -144,6 +146,21 @@
 #define KC_HIT_BIT_MASK           0x1u
 #define KC_HIT_AGE_SHIFT          1
 #define KC_HIT_AGE_MASK           0x6u
+
+/* ACL_HIT_WIN_ADDR and ACL_HIT_WIN_DATA */
+#define KC_ACL_HIT_WIN_WORD_SHIFT 0
+#define KC_ACL_HIT_WIN_WORD_MASK  0x000001FFu
+#define KC_ACL_HIT_WIN_VALID_SHIFT 30
+#define KC_ACL_HIT_WIN_VALID_MASK 0x40000000u
+#define KC_ACL_HIT_WIN_CLEAR_SHIFT 31
+#define KC_ACL_HIT_WIN_CLEAR_MASK 0x80000000u
+#define KC_ACL_HIT_BANK_WORDS     8u
+#define KC_ACL_HIT_OVF_WORD       256u
+#define KC_ACL_HIT_WORDS          264u
+#define KC_ACL_HIT_WORD(bank, row) (KC_ACL_HIT_BANK_WORDS * (unsigned)(bank) + (unsigned)(row) / 8u)
+#define KC_ACL_HIT_BIT(row, slot)  (4u * ((unsigned)(row) % 8u) + (unsigned)(slot))
+#define KC_ACL_HIT_OVF_WORD_OF(i)  (KC_ACL_HIT_OVF_WORD + (unsigned)(i) / 32u)
+#define KC_ACL_HIT_OVF_BIT(i)      ((unsigned)(i) % 32u)
 
 /* LPM_SPLIT */
 #define KC_LPM_SPLIT_MASK         0x00001FFFu

@@ -26,7 +26,12 @@ module kc_acl_lkp
     output logic        [ACL_KEY_WIDE_W-1:0] acl_ovf_lkp_key_s5,
     input  kc_acl_res_t                      ovf_acl_lkp_res_s10,
 
-    output kc_acl_res_t acl_res_s19
+    output kc_acl_res_t acl_res_s19,
+
+    // winner of every lane, for the hit bits
+    output logic                      acl_hit_lane_valid_s11[ACL_LANES],
+    output logic [ACL_BANK_IDX_W-1:0] acl_hit_lane_bank_s11 [ACL_LANES],
+    output logic [ACL_SLOT_IDX_W-1:0] acl_hit_lane_slot_s11 [ACL_LANES]
 );
 
   localparam int LaneBanks = ACL_BANKS / ACL_LANES;
@@ -186,10 +191,11 @@ module kc_acl_lkp
 
   // lanes, stages 10 and 11
   for (genvar l = 0; l < ACL_LANES; l++) begin : g_lane
-    logic                             read_s9[LaneBanks];
-    logic        [ACL_KEY_WIDE_W-1:0] mask   [LaneBanks];
-    kc_acl_row_t                      row_s9 [LaneBanks];
-    logic        [     ACL_SLOTS-1:0] err_s9 [LaneBanks];
+    logic                                read_s9      [LaneBanks];
+    logic        [   ACL_KEY_WIDE_W-1:0] mask         [LaneBanks];
+    kc_acl_row_t                         row_s9       [LaneBanks];
+    logic        [        ACL_SLOTS-1:0] err_s9       [LaneBanks];
+    logic        [$clog2(LaneBanks)-1:0] win_bank_s11;
 
     for (genvar k = 0; k < LaneBanks; k++) begin : g_bank
       assign read_s9[k] = acl_read_s9[l*LaneBanks+k];
@@ -199,18 +205,23 @@ module kc_acl_lkp
     end
 
     kc_acl_lane u_lane (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .lane_active_s9(acl_active_s9),
-        .lane_parity_s9(acl_key_s9.parity),
-        .lane_key_s9   (acl_key_s9.key),
-        .lane_read_s9  (read_s9),
-        .lane_mask     (mask),
-        .lane_row_s9   (row_s9),
-        .lane_err_s9   (err_s9),
-        .lane_err_s10  (acl_lane_err_s10[l]),
-        .lane_res_s11  (acl_lane_res_s11[l])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .lane_active_s9   (acl_active_s9),
+        .lane_parity_s9   (acl_key_s9.parity),
+        .lane_key_s9      (acl_key_s9.key),
+        .lane_read_s9     (read_s9),
+        .lane_mask        (mask),
+        .lane_row_s9      (row_s9),
+        .lane_err_s9      (err_s9),
+        .lane_err_s10     (acl_lane_err_s10[l]),
+        .lane_res_s11     (acl_lane_res_s11[l]),
+        .lane_win_bank_s11(win_bank_s11),
+        .lane_win_slot_s11(acl_hit_lane_slot_s11[l])
     );
+
+    assign acl_hit_lane_valid_s11[l] = acl_lane_res_s11[l].hit;
+    assign acl_hit_lane_bank_s11[l]  = ACL_BANK_IDX_W'(l * LaneBanks) + ACL_BANK_IDX_W'(win_bank_s11);
   end
 
   // merge, stages 12 to 19

@@ -18,7 +18,8 @@ module kc_acl_ovf
     input logic                      acl_ovf_lkp_parity_s5,
     input logic [ACL_KEY_WIDE_W-1:0] acl_ovf_lkp_key_s5,
 
-    output kc_acl_res_t ovf_acl_lkp_res_s10
+    output kc_acl_res_t ovf_acl_lkp_res_s10,
+    output logic [ACL_OVF_IDX_W-1:0] ovf_acl_lkp_idx_s10
 );
 
   localparam int PairN = ACL_OVF_N / 2;
@@ -26,30 +27,41 @@ module kc_acl_ovf
   localparam int Level8N = Level7N / 4;
   localparam int Level9N = Level8N / 4;
 
-  kc_state_e                        ovf_state_q   [ACL_OVF_N];
-  logic                             ovf_tag_q     [ACL_OVF_N];
-  logic                             ovf_wide_q    [ACL_OVF_N];
-  logic        [    ACL_PRIO_W-1:0] ovf_priority_q[ACL_OVF_N];
-  logic        [     RULE_ID_W-1:0] ovf_rule_id_q [ACL_OVF_N];
-  logic        [  ACL_ACTION_W-1:0] ovf_action_q  [ACL_OVF_N];
-  logic        [ACL_KEY_WIDE_W-1:0] ovf_value_q   [ACL_OVF_N];
-  logic        [ACL_KEY_WIDE_W-1:0] ovf_mask_q    [ACL_OVF_N];
+  kc_state_e                        ovf_state_q       [ACL_OVF_N];
+  logic                             ovf_tag_q         [ACL_OVF_N];
+  logic                             ovf_wide_q        [ACL_OVF_N];
+  logic        [    ACL_PRIO_W-1:0] ovf_priority_q    [ACL_OVF_N];
+  logic        [     RULE_ID_W-1:0] ovf_rule_id_q     [ACL_OVF_N];
+  logic        [  ACL_ACTION_W-1:0] ovf_action_q      [ACL_OVF_N];
+  logic        [ACL_KEY_WIDE_W-1:0] ovf_value_q       [ACL_OVF_N];
+  logic        [ACL_KEY_WIDE_W-1:0] ovf_mask_q        [ACL_OVF_N];
 
   logic        [     ACL_OVF_N-1:0] ovf_match_c6;
-  kc_acl_res_t                      ovf_leaf_c6   [ACL_OVF_N];
-  kc_acl_res_t                      ovf_pair_c6   [    PairN];
+  kc_acl_res_t                      ovf_leaf_c6       [ACL_OVF_N];
+  kc_acl_res_t                      ovf_pair_c6       [    PairN];
   logic                             ovf_active_s6;
   logic                             ovf_active_s7;
   logic                             ovf_active_s8;
   logic                             ovf_active_s9;
-  kc_acl_res_t                      ovf_pair_s6   [    PairN];
-  kc_acl_res_t                      ovf_level_c7  [  Level7N];
-  kc_acl_res_t                      ovf_level_s7  [  Level7N];
-  kc_acl_res_t                      ovf_level_c8  [  Level8N];
-  kc_acl_res_t                      ovf_level_s8  [  Level8N];
-  kc_acl_res_t                      ovf_level_c9  [  Level9N];
-  kc_acl_res_t                      ovf_level_s9  [  Level9N];
+  kc_acl_res_t                      ovf_pair_s6       [    PairN];
+  kc_acl_res_t                      ovf_level_c7      [  Level7N];
+  kc_acl_res_t                      ovf_level_s7      [  Level7N];
+  kc_acl_res_t                      ovf_level_c8      [  Level8N];
+  kc_acl_res_t                      ovf_level_s8      [  Level8N];
+  kc_acl_res_t                      ovf_level_c9      [  Level9N];
+  kc_acl_res_t                      ovf_level_s9      [  Level9N];
   kc_acl_res_t                      ovf_final_c10;
+
+  // winner index, its low bits settled level by level
+  logic                             ovf_pair_odd_c6   [    PairN];
+  logic        [               0:0] ovf_pair_idx_s6   [    PairN];
+  logic        [               2:0] ovf_level_idx_c7  [  Level7N];
+  logic        [               2:0] ovf_level_idx_s7  [  Level7N];
+  logic        [               4:0] ovf_level_idx_c8  [  Level8N];
+  logic        [               4:0] ovf_level_idx_s8  [  Level8N];
+  logic        [               6:0] ovf_level_idx_c9  [  Level9N];
+  logic        [               6:0] ovf_level_idx_s9  [  Level9N];
+  logic        [ ACL_OVF_IDX_W-1:0] ovf_final_idx_c10;
 
   function automatic kc_state_e settle_state(input kc_state_e state);
     case (state)
@@ -67,20 +79,25 @@ module kc_acl_ovf
     endcase
   endfunction
 
-  function automatic kc_acl_res_t pick(input kc_acl_res_t first, input kc_acl_res_t second);
-    if (acl_rank(
-            first.hit, first.priority_value, first.rule_id
-        ) >= acl_rank(
-            second.hit, second.priority_value, second.rule_id
-        )) begin
-      return first;
-    end
-    return second;
+  // only the rank fields take part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic second_wins(input kc_acl_res_t first, input kc_acl_res_t second);
+    return acl_rank(first.hit, first.priority_value, first.rule_id) <
+        acl_rank(second.hit, second.priority_value, second.rule_id);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic kc_acl_res_t pick4(input kc_acl_res_t c0, input kc_acl_res_t c1,
-                                        input kc_acl_res_t c2, input kc_acl_res_t c3);
-    return pick(pick(c0, c1), pick(c2, c3));
+  // which of four wins, with the tie order of a pick of pairs
+  function automatic logic [1:0] pick4_idx(input kc_acl_res_t c0, input kc_acl_res_t c1,
+                                           input kc_acl_res_t c2, input kc_acl_res_t c3);
+    logic low_second;
+    logic high_second;
+    low_second  = second_wins(c0, c1);
+    high_second = second_wins(c2, c3);
+    if (second_wins(low_second ? c1 : c0, high_second ? c3 : c2)) begin
+      return {1'b1, high_second};
+    end
+    return {1'b0, low_second};
   endfunction
 
   // entry state
@@ -147,7 +164,8 @@ module kc_acl_ovf
       ovf_leaf_c6[i].rule_id = ovf_rule_id_q[i];
     end
     for (int p = 0; p < PairN; p++) begin
-      ovf_pair_c6[p] = pick(ovf_leaf_c6[2*p], ovf_leaf_c6[2*p+1]);
+      ovf_pair_odd_c6[p] = second_wins(ovf_leaf_c6[2*p], ovf_leaf_c6[2*p+1]);
+      ovf_pair_c6[p] = ovf_pair_odd_c6[p] ? ovf_leaf_c6[2*p+1] : ovf_leaf_c6[2*p];
     end
   end
 
@@ -167,33 +185,54 @@ module kc_acl_ovf
 
   // priority tree, two levels a stage
   always_comb begin
+    logic [1:0] win;
     for (int n = 0; n < Level7N; n++) begin
-      ovf_level_c7[n] =
-          pick4(ovf_pair_s6[4*n], ovf_pair_s6[4*n+1], ovf_pair_s6[4*n+2], ovf_pair_s6[4*n+3]);
+      win = pick4_idx(ovf_pair_s6[4*n], ovf_pair_s6[4*n+1], ovf_pair_s6[4*n+2], ovf_pair_s6[4*n+3]);
+      ovf_level_c7[n] = ovf_pair_s6[4*n+int'(win)];
+      ovf_level_idx_c7[n] = {win, ovf_pair_idx_s6[4*n+int'(win)]};
     end
     for (int n = 0; n < Level8N; n++) begin
-      ovf_level_c8[n] =
-          pick4(ovf_level_s7[4*n], ovf_level_s7[4*n+1], ovf_level_s7[4*n+2], ovf_level_s7[4*n+3]);
+      win = pick4_idx(ovf_level_s7[4*n], ovf_level_s7[4*n+1], ovf_level_s7[4*n+2],
+                      ovf_level_s7[4*n+3]);
+      ovf_level_c8[n] = ovf_level_s7[4*n+int'(win)];
+      ovf_level_idx_c8[n] = {win, ovf_level_idx_s7[4*n+int'(win)]};
     end
     for (int n = 0; n < Level9N; n++) begin
-      ovf_level_c9[n] =
-          pick4(ovf_level_s8[4*n], ovf_level_s8[4*n+1], ovf_level_s8[4*n+2], ovf_level_s8[4*n+3]);
+      win = pick4_idx(ovf_level_s8[4*n], ovf_level_s8[4*n+1], ovf_level_s8[4*n+2],
+                      ovf_level_s8[4*n+3]);
+      ovf_level_c9[n] = ovf_level_s8[4*n+int'(win)];
+      ovf_level_idx_c9[n] = {win, ovf_level_idx_s8[4*n+int'(win)]};
     end
-    ovf_final_c10 = pick(ovf_level_s9[0], ovf_level_s9[1]);
+    if (second_wins(ovf_level_s9[0], ovf_level_s9[1])) begin
+      ovf_final_c10     = ovf_level_s9[1];
+      ovf_final_idx_c10 = {1'b1, ovf_level_idx_s9[1]};
+    end else begin
+      ovf_final_c10     = ovf_level_s9[0];
+      ovf_final_idx_c10 = {1'b0, ovf_level_idx_s9[0]};
+    end
   end
 
   always_ff @(posedge clk) begin
     if (acl_ovf_lkp_valid_s5) begin
       ovf_pair_s6 <= ovf_pair_c6;
+      for (int p = 0; p < PairN; p++) begin
+        ovf_pair_idx_s6[p] <= ovf_pair_odd_c6[p];
+      end
     end
     if (ovf_active_s6) begin
-      ovf_level_s7 <= ovf_level_c7;
+      ovf_level_s7     <= ovf_level_c7;
+      ovf_level_idx_s7 <= ovf_level_idx_c7;
     end
     if (ovf_active_s7) begin
-      ovf_level_s8 <= ovf_level_c8;
+      ovf_level_s8     <= ovf_level_c8;
+      ovf_level_idx_s8 <= ovf_level_idx_c8;
     end
     if (ovf_active_s8) begin
-      ovf_level_s9 <= ovf_level_c9;
+      ovf_level_s9     <= ovf_level_c9;
+      ovf_level_idx_s9 <= ovf_level_idx_c9;
+    end
+    if (ovf_active_s9) begin
+      ovf_acl_lkp_idx_s10 <= ovf_final_idx_c10;
     end
   end
 

@@ -22,6 +22,24 @@ module kc_hitmem_chk
     input logic           upd_hitmem_clr_wide,
     input logic           hitmem_host_hit_drop,
 
+    // moves; a bench without an engine leaves these at their defaults
+    input logic                             upd_hitmem_move_valid = 1'b0,
+    input logic                             hitmem_upd_move_ready = 1'b1,
+    input logic                             upd_hitmem_move_merge = 1'b0,
+    input kc_em_hit_loc_t                   upd_hitmem_move_src = '0,
+    input kc_em_hit_loc_t                   upd_hitmem_move_dst = '0,
+    input logic                             upd_hitmem_move_wide = 1'b0,
+    input logic           [   EM_SLOTS-1:0] upd_hitmem_move_guard = '0,
+    input logic                             move_step = 1'b0,
+    input logic                             hit_redirect = 1'b0,
+    input logic                             hit_guarded = 1'b0,
+    input logic                             step_dst_row = 1'b0,
+    input logic                             step_dst_stash = 1'b0,
+    input logic           [   HitAddrW-1:0] step_addr = '0,
+    input logic           [STASH_IDX_W-1:0] step_idx = '0,
+    input logic           [            3:0] guard_free = '1,
+    input logic           [            3:0] guard_same = '0,
+
     input logic                scan_hitmem_req,
     input logic                scan_hitmem_stash,
     input logic                scan_hitmem_age,
@@ -88,15 +106,18 @@ module kc_hitmem_chk
   logic           [HitAddrW-1:0] chk_op_addr;
   logic           [ HitRowW-1:0] chk_op_mask;
   logic           [ HitRowW-1:0] chk_op_bits;
-  logic           [ HitRowW-1:0] chk_model_data [   HitDepth];
-  logic           [ HitRowW-1:0] chk_model_known[   HitDepth];
-  logic           [HitBitsW-1:0] chk_model_stash[    STASH_N];
+  logic           [ HitRowW-1:0] chk_model_data  [   HitDepth];
+  logic           [ HitRowW-1:0] chk_model_known [   HitDepth];
+  logic           [HitBitsW-1:0] chk_model_stash [    STASH_N];
+  logic           [ STASH_N-1:0] chk_stash_known;
+  logic                          chk_hit;
+  logic                          chk_unmodeled;
   logic                          chk_scan_age;
   logic           [HitAddrW-1:0] chk_write_addr;
   chk_expect_t                   chk_write_c0;
-  chk_expect_t                   chk_write_line [1:PipeDelay];
+  chk_expect_t                   chk_write_line  [1:PipeDelay];
   chk_expect_t                   chk_scan_c0;
-  chk_expect_t                   chk_scan_line  [1:PipeDelay];
+  chk_expect_t                   chk_scan_line   [1:PipeDelay];
 
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,11 +130,13 @@ module kc_hitmem_chk
     end
   end
 
-  // request decode
-  assign chk_set    = em_res_s13.hit;
-  assign chk_clr    = upd_hitmem_clr_valid;
-  assign chk_op     = chk_set || chk_clr;
-  assign chk_op_set = !chk_clr;
+  // request decode; moves and forwarded hits are not modeled, and the bits they write become unknown
+  assign chk_hit       = em_res_s13.hit;
+  assign chk_clr       = upd_hitmem_clr_valid;
+  assign chk_set       = chk_hit && !chk_clr && !move_step && !hit_guarded && !hit_redirect;
+  assign chk_unmodeled = move_step || (chk_hit && !chk_clr && !hit_guarded && hit_redirect);
+  assign chk_op        = chk_set || chk_clr;
+  assign chk_op_set    = !chk_clr;
   always_comb begin
     chk_op_loc       = chk_clr ? upd_hitmem_clr_loc : em_res_s13.loc;
     chk_op_loc.valid = chk_op;
@@ -141,8 +164,11 @@ module kc_hitmem_chk
     chk_scan_c0.age   = scan_hitmem_age;
     chk_scan_c0.addr  = scan_hitmem_addr;
     if (scan_hitmem_stash) begin
-      chk_scan_c0.data  = HitRowW'(chk_model_stash[scan_hitmem_addr[STASH_IDX_W-1:0]]);
-      chk_scan_c0.known = {{(HitRowW - HitBitsW) {1'b0}}, {HitBitsW{1'b1}}};
+      chk_scan_c0.data = HitRowW'(chk_model_stash[scan_hitmem_addr[STASH_IDX_W-1:0]]);
+      chk_scan_c0.known = {
+        {(HitRowW - HitBitsW) {1'b0}},
+        {HitBitsW{chk_stash_known[scan_hitmem_addr[STASH_IDX_W-1:0]]}}
+      };
       if (scan_hitmem_age) begin
         chk_scan_c0.data = HitRowW'(chk_aged(chk_model_stash[scan_hitmem_addr[STASH_IDX_W-1:0]]));
       end
@@ -160,6 +186,11 @@ module kc_hitmem_chk
       chk_write_c0.addr  = chk_op_addr;
       chk_write_c0.data  = (chk_model_data[chk_op_addr] & ~chk_op_mask) | chk_op_bits;
       chk_write_c0.known = chk_model_known[chk_op_addr] | chk_op_mask;
+    end else if (chk_unmodeled) begin
+      chk_write_c0.valid = step_dst_row;
+      chk_write_c0.addr  = step_addr;
+      chk_write_c0.data  = chk_model_data[step_addr];
+      chk_write_c0.known = '0;
     end else if (chk_scan_age && !scan_hitmem_stash) begin
       chk_write_c0.valid = 1'b1;
       chk_write_c0.age   = 1'b1;
@@ -177,11 +208,19 @@ module kc_hitmem_chk
       for (int i = 0; i < STASH_N; i++) begin
         chk_model_stash[i] <= '0;
       end
+      chk_stash_known <= '1;
     end else if (chk_op) begin
       if (chk_op_loc.stash) begin
         chk_model_stash[chk_op_loc.stash_idx] <= {2'b00, chk_op_set};
+        chk_stash_known[chk_op_loc.stash_idx] <= 1'b1;
       end else begin
         chk_model_known[chk_op_addr] <= chk_write_c0.known;
+      end
+    end else if (chk_unmodeled) begin
+      if (step_dst_row) begin
+        chk_model_known[step_addr] <= '0;
+      end else if (step_dst_stash) begin
+        chk_stash_known[step_idx] <= 1'b0;
       end
     end else if (chk_scan_age && scan_hitmem_stash) begin
       chk_model_stash[scan_hitmem_addr[STASH_IDX_W-1:0]] <= chk_scan_c0.data[HitBitsW-1:0];
@@ -214,19 +253,53 @@ module kc_hitmem_chk
   a_drop :
   assert property (@(posedge clk) disable iff (!chk_live)
     chk_full |-> hitmem_host_hit_drop == $past(
-      chk_set && chk_clr
+      chk_hit && (chk_clr || move_step || hit_guarded)
   ));
 
   a_scan_idle_only :
   assert property (@(posedge clk) disable iff (!chk_live)
-    hitmem_scan_gnt |-> !chk_op && scan_hitmem_req);
+    hitmem_scan_gnt |-> !chk_hit && !chk_clr && !move_step && scan_hitmem_req);
 
   a_scan_served_when_idle :
   assert property (@(posedge clk) disable iff (!chk_live)
-    scan_hitmem_req && !chk_op |-> hitmem_scan_gnt);
+    scan_hitmem_req && !chk_hit && !chk_clr && !move_step |-> hitmem_scan_gnt);
 
   a_hit_loc_valid :
-  assert property (@(posedge clk) disable iff (!chk_live) chk_set |-> em_res_s13.loc.valid);
+  assert property (@(posedge clk) disable iff (!chk_live) chk_hit |-> em_res_s13.loc.valid);
+
+  // move handshake and shapes
+  a_move_stable :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    upd_hitmem_move_valid && !hitmem_upd_move_ready |=> upd_hitmem_move_valid && $stable(
+      {upd_hitmem_move_merge, upd_hitmem_move_src, upd_hitmem_move_dst, upd_hitmem_move_wide,
+       upd_hitmem_move_guard}
+  ));
+
+  a_move_shape :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    upd_hitmem_move_valid |-> upd_hitmem_move_src.valid && upd_hitmem_move_dst.valid
+      && !(upd_hitmem_move_src.stash && upd_hitmem_move_dst.stash)
+      && (!upd_hitmem_move_wide || upd_hitmem_move_src.stash || !upd_hitmem_move_src.slot[0])
+      && (!upd_hitmem_move_wide || upd_hitmem_move_dst.stash || !upd_hitmem_move_dst.slot[0]));
+
+  a_move_known :
+  assert property (@(posedge clk) disable iff (!chk_live) !$isunknown(
+      {upd_hitmem_move_valid, hitmem_upd_move_ready, move_step}
+  ));
+
+  // a guard is never lost for want of room
+  a_guard_room :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    upd_hitmem_move_valid && hitmem_upd_move_ready && (upd_hitmem_move_guard != '0) |->
+      (guard_free != '0) || (guard_same != '0));
+
+  a_redirect_reserve :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    hit_redirect |-> em_res_s13.loc.stash
+      && em_res_s13.loc.stash_idx >= STASH_IDX_W'(STASH_N - STASH_MOVE_RESERVE));
+
+  a_guard_rows_only :
+  assert property (@(posedge clk) disable iff (!chk_live) hit_guarded |-> !em_res_s13.loc.stash);
 
   a_wide_even :
   assert property (@(posedge clk) disable iff (!chk_live)

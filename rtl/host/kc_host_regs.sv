@@ -1,6 +1,9 @@
 module kc_host_regs
   import kc_pkg::*;
-(
+#(
+    localparam int AclHitWords = (ACL_BANKS * ACL_ROWS * ACL_SLOTS + ACL_OVF_N) / AXIL_DATA_W,
+    localparam int AclWordW = $clog2(AclHitWords)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -63,6 +66,12 @@ module kc_host_regs
     input  logic [                      15:0] scan_host_passes,
     input  logic [              L3_ROW_W-1:0] lpm_host_split,
 
+    output logic                   host_aclhit_rd_valid,
+    output logic                   host_aclhit_rd_clear,
+    output logic [   AclWordW-1:0] host_aclhit_rd_word,
+    input  logic                   aclhit_host_rd_done,
+    input  logic [AXIL_DATA_W-1:0] aclhit_host_rd_data,
+
     output logic                              host_keybld_prof_we,
     output logic          [PROFILE_IDX_W-1:0] host_keybld_prof_addr,
     output kc_profile_t                       host_keybld_prof_wdata,
@@ -109,6 +118,8 @@ module kc_host_regs
   localparam logic [AXIL_ADDR_W-1:0] AddrHitWinAddr = 16'h0064;
   localparam logic [AXIL_ADDR_W-1:0] AddrHitWinData = 16'h0068;
   localparam logic [AXIL_ADDR_W-1:0] AddrLpmSplit = 16'h006c;
+  localparam logic [AXIL_ADDR_W-1:0] AddrAclHitWinAddr = 16'h0070;
+  localparam logic [AXIL_ADDR_W-1:0] AddrAclHitWinData = 16'h0074;
   localparam logic [AXIL_ADDR_W-1:0] AddrWinData = 16'h0080;
   localparam logic [AXIL_ADDR_W-1:0] AddrRange = 16'h0100;
   localparam logic [AXIL_ADDR_W-1:0] AddrCntSnapshot = 16'h0200;
@@ -151,12 +162,14 @@ module kc_host_regs
   localparam int AgingPassesLsb = 16;
   localparam int HitWinStash = 16;
   localparam int HitWinValid = 31;
+  localparam int AclHitWinValid = 30;
+  localparam int AclHitWinClear = 31;
 
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     RegNone,
     RegId,
     RegVersion,
@@ -186,7 +199,9 @@ module kc_host_regs
     RegAgingStatus,
     RegHitWinAddr,
     RegHitWinData,
-    RegLpmSplit
+    RegLpmSplit,
+    RegAclHitWinAddr,
+    RegAclHitWinData
   } kc_host_reg_e;
 
   typedef struct packed {
@@ -224,6 +239,8 @@ module kc_host_regs
       AddrHitWinAddr:    sel.id = RegHitWinAddr;
       AddrHitWinData:    sel.id = RegHitWinData;
       AddrLpmSplit:      sel.id = RegLpmSplit;
+      AddrAclHitWinAddr: sel.id = RegAclHitWinAddr;
+      AddrAclHitWinData: sel.id = RegAclHitWinData;
       default: begin
         if (addr[1:0] == 2'b00) begin
           if (addr[AXIL_ADDR_W-1:7] == AddrWinData[AXIL_ADDR_W-1:7]) begin
@@ -280,6 +297,11 @@ module kc_host_regs
   logic                                             host_wr_aging_ctrl;
   logic                                             host_wr_aging_interval;
   logic                                             host_wr_hit_win_addr;
+  logic                                             host_wr_acl_hit_win_addr;
+  logic                                             host_acl_hit_win_clear;
+  logic          [   AclWordW-1:0]                  host_acl_hit_win_word;
+  logic                                             host_acl_hit_win_valid;
+  logic          [AXIL_DATA_W-1:0]                  host_acl_hit_win_data;
 
   // registers
   logic          [       IrqN-1:0]                  host_irq_status;
@@ -296,7 +318,7 @@ module kc_host_regs
   logic          [     WinOpW-1:0]                  host_win_op;
   logic                                             host_range_we;
   logic          [  RangeIdxW-1:0]                  host_range_idx;
-  kc_range_cfg_t                                    host_range_cfg         [RANGE_N];
+  kc_range_cfg_t                                    host_range_cfg           [RANGE_N];
   logic                                             host_aging_enable;
   logic          [AgingLimitW-1:0]                  host_aging_limit;
   logic          [AgingLimitW-1:0]                  host_aging_limit_wdata;
@@ -384,6 +406,7 @@ module kc_host_regs
   assign host_wr_aging_ctrl = host_wr_fire && host_wr_sel.id == RegAgingCtrl;
   assign host_wr_aging_interval = host_wr_fire && host_wr_sel.id == RegAgingInterval;
   assign host_wr_hit_win_addr = host_wr_fire && host_wr_sel.id == RegHitWinAddr;
+  assign host_wr_acl_hit_win_addr = host_wr_fire && host_wr_sel.id == RegAclHitWinAddr;
 
   // irq status and mask
   always_comb begin
@@ -519,7 +542,34 @@ module kc_host_regs
   end
 
   assign host_scan_peek_stash = host_hit_win_stash;
-  assign host_scan_peek_addr = host_hit_win_addr;
+  assign host_scan_peek_addr  = host_hit_win_addr;
+
+  // acl hit-bit window; the read takes a fixed two cycles, so no older answer can arrive after a new request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_acl_hit_win_clear <= 1'b0;
+      host_acl_hit_win_word  <= '0;
+    end else if (host_wr_acl_hit_win_addr) begin
+      host_acl_hit_win_clear <= host_w_data[AclHitWinClear];
+      host_acl_hit_win_word  <= host_w_data[AclWordW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_acl_hit_win_valid <= 1'b0;
+      host_acl_hit_win_data  <= '0;
+    end else if (host_wr_acl_hit_win_addr) begin
+      host_acl_hit_win_valid <= 1'b0;
+    end else if (aclhit_host_rd_done) begin
+      host_acl_hit_win_valid <= 1'b1;
+      host_acl_hit_win_data  <= aclhit_host_rd_data;
+    end
+  end
+
+  assign host_aclhit_rd_valid = host_wr_acl_hit_win_addr;
+  assign host_aclhit_rd_clear = host_w_data[AclHitWinClear];
+  assign host_aclhit_rd_word = host_w_data[AclWordW-1:0];
 
   // error log, uncorrectable replaces correctable
   assign host_err_log_open = !host_err_log.valid || host_wr_err_log_clear
@@ -710,6 +760,12 @@ module kc_host_regs
         host_rd_word[HitWinValid] = host_hit_win_valid;
       end
       RegLpmSplit:      host_rd_word[L3_ROW_W-1:0] = lpm_host_split;
+      RegAclHitWinAddr: begin
+        host_rd_word[AclWordW-1:0]   = host_acl_hit_win_word;
+        host_rd_word[AclHitWinValid] = host_acl_hit_win_valid;
+        host_rd_word[AclHitWinClear] = host_acl_hit_win_clear;
+      end
+      RegAclHitWinData: host_rd_word = host_acl_hit_win_data;
       RegCntLo:         host_rd_word = cnt_host_rd_lo;
       RegCntHi:         host_rd_word = cnt_host_rd_hi;
       default:          host_rd_word = '0;

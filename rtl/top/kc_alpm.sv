@@ -111,6 +111,13 @@ module kc_alpm
   kc_em_hit_loc_t upd_hitmem_clr_loc;
   logic upd_hitmem_clr_wide;
   logic hitmem_host_hit_drop;
+  logic upd_hitmem_move_valid;
+  logic hitmem_upd_move_ready;
+  logic upd_hitmem_move_merge;
+  kc_em_hit_loc_t upd_hitmem_move_src;
+  kc_em_hit_loc_t upd_hitmem_move_dst;
+  logic upd_hitmem_move_wide;
+  logic [EM_SLOTS-1:0] upd_hitmem_move_guard;
   logic hitmem_scan_gnt;
   logic hitmem_scan_rvalid;
   logic [EM_SLOTS*3-1:0] hitmem_scan_rdata;
@@ -301,6 +308,18 @@ module kc_alpm
   logic acl_ovf_lkp_parity_s5;
   logic [ACL_KEY_WIDE_W-1:0] acl_ovf_lkp_key_s5;
   kc_acl_res_t ovf_acl_lkp_res_s10;
+  logic [ACL_OVF_IDX_W-1:0] ovf_acl_lkp_idx_s10;
+  logic acl_hit_lane_valid_s11[ACL_LANES];
+  logic [ACL_BANK_IDX_W-1:0] acl_hit_lane_bank_s11[ACL_LANES];
+  logic [ACL_SLOT_IDX_W-1:0] acl_hit_lane_slot_s11[ACL_LANES];
+  logic upd_aclhit_clr_valid;
+  kc_upd_acl_pkg::kc_upd_acl_loc_t upd_aclhit_clr_loc;
+  logic [ACL_ROW_W-1:0] upd_aclhit_clr_row;
+  logic host_aclhit_rd_valid;
+  logic host_aclhit_rd_clear;
+  logic [8:0] host_aclhit_rd_word;
+  logic aclhit_host_rd_done;
+  logic [AXIL_DATA_W-1:0] aclhit_host_rd_data;
   logic upd_ovf_we;
   logic [ACL_OVF_IDX_W-1:0] upd_ovf_idx;
   kc_acl_ovf_entry_t upd_ovf_entry;
@@ -548,21 +567,28 @@ module kc_alpm
   );
 
   kc_hitmem u_hitmem (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .em_res_s13          (em_res_s13),
-      .em_hitmem_wide_s13  (em_hitmem_wide_s13),
-      .upd_hitmem_clr_valid(upd_hitmem_clr_valid),
-      .upd_hitmem_clr_loc  (upd_hitmem_clr_loc),
-      .upd_hitmem_clr_wide (upd_hitmem_clr_wide),
-      .hitmem_host_hit_drop(hitmem_host_hit_drop),
-      .scan_hitmem_req     (scan_hitmem_req),
-      .scan_hitmem_stash   (scan_hitmem_stash),
-      .scan_hitmem_age     (scan_hitmem_age),
-      .scan_hitmem_addr    (scan_hitmem_addr),
-      .hitmem_scan_gnt     (hitmem_scan_gnt),
-      .hitmem_scan_rvalid  (hitmem_scan_rvalid),
-      .hitmem_scan_rdata   (hitmem_scan_rdata)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .em_res_s13           (em_res_s13),
+      .em_hitmem_wide_s13   (em_hitmem_wide_s13),
+      .upd_hitmem_clr_valid (upd_hitmem_clr_valid),
+      .upd_hitmem_clr_loc   (upd_hitmem_clr_loc),
+      .upd_hitmem_clr_wide  (upd_hitmem_clr_wide),
+      .upd_hitmem_move_valid(upd_hitmem_move_valid),
+      .hitmem_upd_move_ready(hitmem_upd_move_ready),
+      .upd_hitmem_move_merge(upd_hitmem_move_merge),
+      .upd_hitmem_move_src  (upd_hitmem_move_src),
+      .upd_hitmem_move_dst  (upd_hitmem_move_dst),
+      .upd_hitmem_move_wide (upd_hitmem_move_wide),
+      .upd_hitmem_move_guard(upd_hitmem_move_guard),
+      .hitmem_host_hit_drop (hitmem_host_hit_drop),
+      .scan_hitmem_req      (scan_hitmem_req),
+      .scan_hitmem_stash    (scan_hitmem_stash),
+      .scan_hitmem_age      (scan_hitmem_age),
+      .scan_hitmem_addr     (scan_hitmem_addr),
+      .hitmem_scan_gnt      (hitmem_scan_gnt),
+      .hitmem_scan_rvalid   (hitmem_scan_rvalid),
+      .hitmem_scan_rdata    (hitmem_scan_rdata)
   );
 
   kc_upd_audit u_upd_audit (
@@ -852,7 +878,10 @@ module kc_alpm
       .upd_ovf_we             (upd_ovf_we),
       .upd_ovf_idx            (upd_ovf_idx),
       .upd_ovf_entry          (upd_ovf_entry),
-      .ovf_upd_entries        (ovf_upd_entries)
+      .ovf_upd_entries        (ovf_upd_entries),
+      .upd_aclhit_clr_valid   (upd_aclhit_clr_valid),
+      .upd_aclhit_clr_loc     (upd_aclhit_clr_loc),
+      .upd_aclhit_clr_row     (upd_aclhit_clr_row)
   );
 
   kc_lpm_lkp u_lpm_lkp (
@@ -967,23 +996,26 @@ module kc_alpm
   );
 
   kc_acl_lkp u_acl_lkp (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .keybld_acl_key_s4    (keybld_acl_key_s4),
-      .keybld_acl_meta_s4   (keybld_all_meta_s4),
-      .keybld_acl_init_s4   (keybld_all_init_s4),
-      .upd_acl_group_cfg    (upd_acl_group_cfg),
-      .upd_acl_bank_cfg     (upd_acl_bank_cfg),
-      .acl_tmem_lkp_valid   (acl_tmem_lkp_valid),
-      .acl_tmem_lkp_row     (acl_tmem_lkp_row),
-      .tmem_acl_lkp_row_s9  (tmem_acl_lkp_row_s9),
-      .tmem_acl_lkp_err_s9  (tmem_acl_lkp_err_s9),
-      .acl_ovf_lkp_valid_s5 (acl_ovf_lkp_valid_s5),
-      .acl_ovf_lkp_wide_s5  (acl_ovf_lkp_wide_s5),
-      .acl_ovf_lkp_parity_s5(acl_ovf_lkp_parity_s5),
-      .acl_ovf_lkp_key_s5   (acl_ovf_lkp_key_s5),
-      .ovf_acl_lkp_res_s10  (ovf_acl_lkp_res_s10),
-      .acl_res_s19          (acl_res_s19)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .keybld_acl_key_s4     (keybld_acl_key_s4),
+      .keybld_acl_meta_s4    (keybld_all_meta_s4),
+      .keybld_acl_init_s4    (keybld_all_init_s4),
+      .upd_acl_group_cfg     (upd_acl_group_cfg),
+      .upd_acl_bank_cfg      (upd_acl_bank_cfg),
+      .acl_tmem_lkp_valid    (acl_tmem_lkp_valid),
+      .acl_tmem_lkp_row      (acl_tmem_lkp_row),
+      .tmem_acl_lkp_row_s9   (tmem_acl_lkp_row_s9),
+      .tmem_acl_lkp_err_s9   (tmem_acl_lkp_err_s9),
+      .acl_ovf_lkp_valid_s5  (acl_ovf_lkp_valid_s5),
+      .acl_ovf_lkp_wide_s5   (acl_ovf_lkp_wide_s5),
+      .acl_ovf_lkp_parity_s5 (acl_ovf_lkp_parity_s5),
+      .acl_ovf_lkp_key_s5    (acl_ovf_lkp_key_s5),
+      .ovf_acl_lkp_res_s10   (ovf_acl_lkp_res_s10),
+      .acl_res_s19           (acl_res_s19),
+      .acl_hit_lane_valid_s11(acl_hit_lane_valid_s11),
+      .acl_hit_lane_bank_s11 (acl_hit_lane_bank_s11),
+      .acl_hit_lane_slot_s11 (acl_hit_lane_slot_s11)
   );
 
   kc_acl_ovf u_acl_ovf (
@@ -999,7 +1031,28 @@ module kc_alpm
       .acl_ovf_lkp_wide_s5  (acl_ovf_lkp_wide_s5),
       .acl_ovf_lkp_parity_s5(acl_ovf_lkp_parity_s5),
       .acl_ovf_lkp_key_s5   (acl_ovf_lkp_key_s5),
-      .ovf_acl_lkp_res_s10  (ovf_acl_lkp_res_s10)
+      .ovf_acl_lkp_res_s10  (ovf_acl_lkp_res_s10),
+      .ovf_acl_lkp_idx_s10  (ovf_acl_lkp_idx_s10)
+  );
+
+  kc_acl_hit u_acl_hit (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .acl_tmem_lkp_valid    (acl_tmem_lkp_valid),
+      .acl_tmem_lkp_row      (acl_tmem_lkp_row),
+      .acl_hit_lane_valid_s11(acl_hit_lane_valid_s11),
+      .acl_hit_lane_bank_s11 (acl_hit_lane_bank_s11),
+      .acl_hit_lane_slot_s11 (acl_hit_lane_slot_s11),
+      .ovf_acl_lkp_res_s10   (ovf_acl_lkp_res_s10),
+      .ovf_acl_lkp_idx_s10   (ovf_acl_lkp_idx_s10),
+      .upd_aclhit_clr_valid  (upd_aclhit_clr_valid),
+      .upd_aclhit_clr_loc    (upd_aclhit_clr_loc),
+      .upd_aclhit_clr_row    (upd_aclhit_clr_row),
+      .host_aclhit_rd_valid  (host_aclhit_rd_valid),
+      .host_aclhit_rd_clear  (host_aclhit_rd_clear),
+      .host_aclhit_rd_word   (host_aclhit_rd_word),
+      .aclhit_host_rd_done   (aclhit_host_rd_done),
+      .aclhit_host_rd_data   (aclhit_host_rd_data)
   );
 
   kc_tmem_acl u_tmem_acl (
@@ -1138,6 +1191,13 @@ module kc_alpm
       .scan_ctrl_aged_valid  (scan_ctrl_aged_valid),
       .scan_ctrl_aged_loc    (scan_ctrl_aged_loc),
       .ctrl_scan_aged_ready  (ctrl_scan_aged_ready),
+      .upd_hitmem_move_valid (upd_hitmem_move_valid),
+      .hitmem_upd_move_ready (hitmem_upd_move_ready),
+      .upd_hitmem_move_merge (upd_hitmem_move_merge),
+      .upd_hitmem_move_src   (upd_hitmem_move_src),
+      .upd_hitmem_move_dst   (upd_hitmem_move_dst),
+      .upd_hitmem_move_wide  (upd_hitmem_move_wide),
+      .upd_hitmem_move_guard (upd_hitmem_move_guard),
       .upd_host_busy         (upd_host_busy),
       .upd_host_rehash_paused(upd_host_rehash_paused),
       .upd_host_txn_open     (upd_host_txn_open),
@@ -1275,6 +1335,11 @@ module kc_alpm
       .scan_host_cursor        (scan_host_cursor),
       .scan_host_passes        (scan_host_passes),
       .lpm_host_split          (lpm_host_split),
+      .host_aclhit_rd_valid    (host_aclhit_rd_valid),
+      .host_aclhit_rd_clear    (host_aclhit_rd_clear),
+      .host_aclhit_rd_word     (host_aclhit_rd_word),
+      .aclhit_host_rd_done     (aclhit_host_rd_done),
+      .aclhit_host_rd_data     (aclhit_host_rd_data),
       .host_keybld_prof_we     (host_keybld_prof_we),
       .host_keybld_prof_addr   (host_keybld_prof_addr),
       .host_keybld_prof_wdata  (host_keybld_prof_wdata),

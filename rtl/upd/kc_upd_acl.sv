@@ -46,7 +46,11 @@ module kc_upd_acl
     output logic                                  upd_ovf_we,
     output logic              [ACL_OVF_IDX_W-1:0] upd_ovf_idx,
     output kc_acl_ovf_entry_t                     upd_ovf_entry,
-    input  kc_acl_ovf_entry_t                     ovf_upd_entries[ACL_OVF_N]
+    input  kc_acl_ovf_entry_t                     ovf_upd_entries[ACL_OVF_N],
+
+    output logic                            upd_aclhit_clr_valid,
+    output kc_upd_acl_loc_t                 upd_aclhit_clr_loc,
+    output logic            [ACL_ROW_W-1:0] upd_aclhit_clr_row
 );
 
   localparam int NarrowBeats = ACL_KEY_NARROW_W / AXIS_DATA_W + 1;
@@ -281,6 +285,22 @@ module kc_upd_acl
       plan_q <= '0;
     end else if (state_q == AU_PLAN) begin
       plan_q <= plan_c;
+    end
+  end
+
+  // hit bit of a newly placed rule
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_aclhit_clr_valid <= 1'b0;
+      upd_aclhit_clr_loc   <= '0;
+      upd_aclhit_clr_row   <= '0;
+    end else begin
+      upd_aclhit_clr_valid <= (state_q == AU_PLAN) && (state_d == AU_WRITE) && plan_c.add_valid &&
+          plan_c.add_new;
+      if ((state_q == AU_PLAN) && (state_d == AU_WRITE)) begin
+        upd_aclhit_clr_loc <= plan_c.add_loc;
+        upd_aclhit_clr_row <= bank_row[plan_c.add_loc.bank];
+      end
     end
   end
 

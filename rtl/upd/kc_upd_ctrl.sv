@@ -1,6 +1,7 @@
 module kc_upd_ctrl
   import kc_pkg::*;
   import kc_upd_cmd_pkg::*;
+  import kc_upd_em_pkg::kc_upd_em_move_t;
 #(
     parameter int LOG_DEPTH = TXN_LOG_DEPTH
 ) (
@@ -58,10 +59,17 @@ module kc_upd_ctrl
     output kc_em_hit_loc_t upd_hitmem_clr_loc,
     output logic           upd_hitmem_clr_wide,
 
-    output logic           ctrl_scan_idle,
-    input  logic           scan_ctrl_aged_valid,
-    input  kc_em_hit_loc_t scan_ctrl_aged_loc,
-    output logic           ctrl_scan_aged_ready,
+    output logic                          ctrl_scan_idle,
+    input  logic                          scan_ctrl_aged_valid,
+    input  kc_em_hit_loc_t                scan_ctrl_aged_loc,
+    output logic                          ctrl_scan_aged_ready,
+    output logic                          upd_hitmem_move_valid,
+    input  logic                          hitmem_upd_move_ready,
+    output logic                          upd_hitmem_move_merge,
+    output kc_em_hit_loc_t                upd_hitmem_move_src,
+    output kc_em_hit_loc_t                upd_hitmem_move_dst,
+    output logic                          upd_hitmem_move_wide,
+    output logic           [EM_SLOTS-1:0] upd_hitmem_move_guard,
 
     output logic                                             ctrl_lpm_start,
     output logic                                             ctrl_acl_start,
@@ -214,19 +222,19 @@ module kc_upd_ctrl
   logic             [             15:0] rehash_cookie_q;
 
   // maintenance ports of the command and of the rehash
-  logic                                 em_tmem_mnt_req         [     EM_BANKS];
-  logic                                 em_tmem_mnt_write       [     EM_BANKS];
-  logic             [     EM_ROW_W-1:0] em_tmem_mnt_row         [     EM_BANKS];
-  logic             [     EM_SLOTS-1:0] em_tmem_mnt_wmask       [     EM_BANKS];
-  kc_em_row_t                           em_tmem_mnt_wdata       [     EM_BANKS];
-  logic                                 tmem_em_mnt_gnt         [     EM_BANKS];
-  logic                                 tmem_em_mnt_rvalid      [     EM_BANKS];
-  logic                                 tmem_em_mnt_wdone       [     EM_BANKS];
-  logic                                 rehash_tmem_mnt_req     [     EM_BANKS];
-  logic                                 rehash_tmem_mnt_write   [     EM_BANKS];
-  logic             [     EM_ROW_W-1:0] rehash_tmem_mnt_row     [     EM_BANKS];
-  logic             [     EM_SLOTS-1:0] rehash_tmem_mnt_wmask   [     EM_BANKS];
-  kc_em_row_t                           rehash_tmem_mnt_wdata   [     EM_BANKS];
+  logic                                 em_tmem_mnt_req          [     EM_BANKS];
+  logic                                 em_tmem_mnt_write        [     EM_BANKS];
+  logic             [     EM_ROW_W-1:0] em_tmem_mnt_row          [     EM_BANKS];
+  logic             [     EM_SLOTS-1:0] em_tmem_mnt_wmask        [     EM_BANKS];
+  kc_em_row_t                           em_tmem_mnt_wdata        [     EM_BANKS];
+  logic                                 tmem_em_mnt_gnt          [     EM_BANKS];
+  logic                                 tmem_em_mnt_rvalid       [     EM_BANKS];
+  logic                                 tmem_em_mnt_wdone        [     EM_BANKS];
+  logic                                 rehash_tmem_mnt_req      [     EM_BANKS];
+  logic                                 rehash_tmem_mnt_write    [     EM_BANKS];
+  logic             [     EM_ROW_W-1:0] rehash_tmem_mnt_row      [     EM_BANKS];
+  logic             [     EM_SLOTS-1:0] rehash_tmem_mnt_wmask    [     EM_BANKS];
+  kc_em_row_t                           rehash_tmem_mnt_wdata    [     EM_BANKS];
   logic                                 em_hitmem_clr_valid;
   kc_em_hit_loc_t                       em_hitmem_clr_loc;
   logic                                 em_hitmem_clr_wide;
@@ -246,10 +254,10 @@ module kc_upd_ctrl
   logic             [EM_KEY_WIDE_W-1:0] aged_key;
   logic                                 aged_wide;
   logic                                 aged_stash;
-  logic                                 aged_tmem_mnt_req       [     EM_BANKS];
+  logic                                 aged_tmem_mnt_req        [     EM_BANKS];
   logic             [     EM_ROW_W-1:0] aged_tmem_mnt_row;
-  logic                                 tmem_aged_mnt_gnt       [     EM_BANKS];
-  logic                                 tmem_aged_mnt_rvalid    [     EM_BANKS];
+  logic                                 tmem_aged_mnt_gnt        [     EM_BANKS];
+  logic                                 tmem_aged_mnt_rvalid     [     EM_BANKS];
 
   // receipt
   logic                                 rcpt_valid_q;
@@ -260,10 +268,16 @@ module kc_upd_ctrl
   logic             [  RCPT_BEAT_W-1:0] rcpt_tail_len_q;
   logic             [  RCPT_BEAT_W-1:0] rcpt_tail_len;
   logic             [  RCPT_BEAT_W-1:0] rcpt_load_len;
-  logic             [  AXIS_DATA_W-1:0] rcpt_load_data          [RCPT_TAIL_MAX];
-  logic             [  AXIS_DATA_W-1:0] rcpt_tail_q             [RCPT_TAIL_MAX];
+  logic             [  AXIS_DATA_W-1:0] rcpt_load_data           [RCPT_TAIL_MAX];
+  logic             [  AXIS_DATA_W-1:0] rcpt_tail_q              [RCPT_TAIL_MAX];
   logic                                 rcpt_room;
   kc_rcpt_hdr_t                         rcpt_hdr;
+  kc_upd_em_move_t                      em_hitmem_move;
+  logic                                 rehash_hitmem_move_valid;
+  logic                                 rehash_hitmem_move_merge;
+  kc_em_hit_loc_t                       rehash_hitmem_move_src;
+  kc_em_hit_loc_t                       rehash_hitmem_move_dst;
+  logic                                 rehash_hitmem_move_wide;
 
   // events
   logic                                 command_evt_q;
@@ -771,44 +785,52 @@ module kc_upd_ctrl
       .stash_upd_entries     (stash_upd_entries),
       .upd_hitmem_clr_valid  (em_hitmem_clr_valid),
       .upd_hitmem_clr_loc    (em_hitmem_clr_loc),
-      .upd_hitmem_clr_wide   (em_hitmem_clr_wide)
+      .upd_hitmem_clr_wide   (em_hitmem_clr_wide),
+      .upd_hitmem_move       (em_hitmem_move),
+      .hitmem_upd_move_ready (hitmem_upd_move_ready && !rehash_hitmem_move_valid)
   );
 
   // background work holds while a transaction is open
   kc_upd_rehash u_rehash (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .ctrl_rehash_start      (rehash_start),
-      .ctrl_rehash_way        (cmd_all_hdr.flags[0]),
-      .ctrl_rehash_seed       (cmd_all_hdr.arg),
-      .ctrl_rehash_hold       (!idle || txn_ctrl_open),
-      .ctrl_rehash_resume     (txn_rehash_resume),
-      .ctrl_rehash_notice_take((state_q == ST_NOTE) && rcpt_done),
-      .rehash_ctrl_idle       (rehash_idle),
-      .rehash_ctrl_notice     (rehash_notice),
-      .rehash_ctrl_notice_code(rehash_notice_code),
-      .rehash_ctrl_notice_info(rehash_notice_info),
-      .rehash_ctrl_done       (rehash_done),
-      .rehash_ctrl_paused     (rehash_paused),
-      .rehash_all_active      (upd_em_rehash_active),
-      .rehash_all_way         (upd_em_rehash_way),
-      .rehash_all_seed        (upd_em_rehash_seed),
-      .rehash_all_cursor      (upd_em_rehash_cursor),
-      .rehash_all_gen_a       (upd_em_gen_a),
-      .rehash_all_gen_b       (upd_em_gen_b),
-      .rehash_tmem_mnt_req    (rehash_tmem_mnt_req),
-      .rehash_tmem_mnt_write  (rehash_tmem_mnt_write),
-      .rehash_tmem_mnt_row    (rehash_tmem_mnt_row),
-      .rehash_tmem_mnt_wmask  (rehash_tmem_mnt_wmask),
-      .rehash_tmem_mnt_wdata  (rehash_tmem_mnt_wdata),
-      .tmem_upd_em_mnt_gnt    (tmem_upd_em_mnt_gnt),
-      .tmem_upd_em_mnt_rvalid (tmem_upd_em_mnt_rvalid),
-      .tmem_upd_em_mnt_rdata  (tmem_upd_em_mnt_rdata),
-      .tmem_upd_em_mnt_rerr   (tmem_upd_em_mnt_rerr),
-      .tmem_upd_em_mnt_wdone  (tmem_upd_em_mnt_wdone),
-      .rehash_hitmem_clr_valid(rehash_hitmem_clr_valid),
-      .rehash_hitmem_clr_loc  (rehash_hitmem_clr_loc),
-      .rehash_hitmem_clr_wide (rehash_hitmem_clr_wide)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctrl_rehash_start       (rehash_start),
+      .ctrl_rehash_way         (cmd_all_hdr.flags[0]),
+      .ctrl_rehash_seed        (cmd_all_hdr.arg),
+      .ctrl_rehash_hold        (!idle || txn_ctrl_open),
+      .ctrl_rehash_resume      (txn_rehash_resume),
+      .ctrl_rehash_notice_take ((state_q == ST_NOTE) && rcpt_done),
+      .rehash_ctrl_idle        (rehash_idle),
+      .rehash_ctrl_notice      (rehash_notice),
+      .rehash_ctrl_notice_code (rehash_notice_code),
+      .rehash_ctrl_notice_info (rehash_notice_info),
+      .rehash_ctrl_done        (rehash_done),
+      .rehash_ctrl_paused      (rehash_paused),
+      .rehash_all_active       (upd_em_rehash_active),
+      .rehash_all_way          (upd_em_rehash_way),
+      .rehash_all_seed         (upd_em_rehash_seed),
+      .rehash_all_cursor       (upd_em_rehash_cursor),
+      .rehash_all_gen_a        (upd_em_gen_a),
+      .rehash_all_gen_b        (upd_em_gen_b),
+      .rehash_tmem_mnt_req     (rehash_tmem_mnt_req),
+      .rehash_tmem_mnt_write   (rehash_tmem_mnt_write),
+      .rehash_tmem_mnt_row     (rehash_tmem_mnt_row),
+      .rehash_tmem_mnt_wmask   (rehash_tmem_mnt_wmask),
+      .rehash_tmem_mnt_wdata   (rehash_tmem_mnt_wdata),
+      .tmem_upd_em_mnt_gnt     (tmem_upd_em_mnt_gnt),
+      .tmem_upd_em_mnt_rvalid  (tmem_upd_em_mnt_rvalid),
+      .tmem_upd_em_mnt_rdata   (tmem_upd_em_mnt_rdata),
+      .tmem_upd_em_mnt_rerr    (tmem_upd_em_mnt_rerr),
+      .tmem_upd_em_mnt_wdone   (tmem_upd_em_mnt_wdone),
+      .rehash_hitmem_clr_valid (rehash_hitmem_clr_valid),
+      .rehash_hitmem_clr_loc   (rehash_hitmem_clr_loc),
+      .rehash_hitmem_clr_wide  (rehash_hitmem_clr_wide),
+      .rehash_hitmem_move_valid(rehash_hitmem_move_valid),
+      .hitmem_rehash_move_ready(hitmem_upd_move_ready),
+      .rehash_hitmem_move_merge(rehash_hitmem_move_merge),
+      .rehash_hitmem_move_src  (rehash_hitmem_move_src),
+      .rehash_hitmem_move_dst  (rehash_hitmem_move_dst),
+      .rehash_hitmem_move_wide (rehash_hitmem_move_wide)
   );
 
   // the rehash owns the ports between its row start and its row boundary, the aged read while
@@ -834,5 +856,13 @@ module kc_upd_ctrl
   assign upd_hitmem_clr_valid = em_hitmem_clr_valid || rehash_hitmem_clr_valid;
   assign upd_hitmem_clr_loc = rehash_hitmem_clr_valid ? rehash_hitmem_clr_loc : em_hitmem_clr_loc;
   assign upd_hitmem_clr_wide = rehash_hitmem_clr_valid ? rehash_hitmem_clr_wide : em_hitmem_clr_wide;
+
+  // hit-bit moves, the rehash first
+  assign upd_hitmem_move_valid = rehash_hitmem_move_valid || em_hitmem_move.valid;
+  assign upd_hitmem_move_merge = rehash_hitmem_move_valid ? rehash_hitmem_move_merge : em_hitmem_move.merge;
+  assign upd_hitmem_move_src = rehash_hitmem_move_valid ? rehash_hitmem_move_src : em_hitmem_move.src;
+  assign upd_hitmem_move_dst = rehash_hitmem_move_valid ? rehash_hitmem_move_dst : em_hitmem_move.dst;
+  assign upd_hitmem_move_wide = rehash_hitmem_move_valid ? rehash_hitmem_move_wide : em_hitmem_move.wide;
+  assign upd_hitmem_move_guard = rehash_hitmem_move_valid ? '0 : em_hitmem_move.guard;
 
 endmodule

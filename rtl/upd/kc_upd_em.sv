@@ -60,7 +60,10 @@ module kc_upd_em
 
     output logic           upd_hitmem_clr_valid,
     output kc_em_hit_loc_t upd_hitmem_clr_loc,
-    output logic           upd_hitmem_clr_wide
+    output logic           upd_hitmem_clr_wide,
+
+    output kc_upd_em_move_t upd_hitmem_move,
+    input  logic            hitmem_upd_move_ready
 );
 
   localparam int LANES = UPD_LANES;
@@ -152,6 +155,20 @@ module kc_upd_em
   logic                                    clr_valid_q;
   kc_em_hit_loc_t                          clr_loc_q;
   logic                                    clr_wide_q;
+  logic                                    clr_want;
+  logic                                    clr_defer_q;
+  logic                                    clr_fire;
+
+  // hit and age bits that follow moved entries
+  kc_upd_em_move_t                         seq_em_move_first;
+  kc_upd_em_move_t                         seq_em_move_second;
+  kc_upd_em_move_t                         apply_move;
+  logic                                    move_event;
+  kc_upd_em_move_t                         move_first;
+  kc_upd_em_move_t                         move_second;
+  kc_upd_em_move_t                         move_head_q;
+  kc_upd_em_move_t                         move_next_q;
+  logic                                    move_pop;
 
   assign new_tag = ~ctrl_em_parity;
   assign apply_start = (seq_all_state == EM_PLAN) && ctrl_em_apply;
@@ -318,21 +335,77 @@ module kc_upd_em
   assign upd_stash_idx   = seq_em_stash_we ? seq_em_stash_idx : apply_stash_idx;
   assign upd_stash_entry = seq_em_stash_we ? seq_em_stash_entry : apply_stash_entry;
 
-  // hit and age clear of the new location
+  // compaction of the applied row; its bits move before the new key's clear
+  always_comb begin
+    apply_move = '0;
+    for (int l = UPD_LANES - 1; l >= 0; l--) begin
+      if (plan_lanes_rows.move_to[l] != '0) begin
+        apply_move.valid                            = 1'b1;
+        apply_move.src                              = '0;
+        apply_move.src.valid                        = 1'b1;
+        apply_move.src.bank                         = lanes_all_bank[l];
+        apply_move.src.row                          = lanes_all_row[l];
+        apply_move.src.slot                         = plan_lanes_rows.move_from;
+        apply_move.dst                              = apply_move.src;
+        apply_move.guard                            = plan_lanes_rows.move_to[l];
+        apply_move.guard[plan_lanes_rows.move_from] = 1'b1;
+        for (int s = EM_SLOTS - 1; s >= 0; s--) begin
+          if (plan_lanes_rows.move_to[l][s]) begin
+            apply_move.dst.slot = EM_SLOT_IDX_W'(s);
+          end
+        end
+      end
+    end
+    apply_move.valid = apply_move.valid && apply_start;
+  end
+
+  // move queue, at most two moves per event
+  assign move_event = seq_em_move_first.valid || seq_em_move_second.valid || apply_move.valid;
+  assign move_first = apply_move.valid ? apply_move : seq_em_move_first;
+  assign move_second = apply_move.valid ? '0 : seq_em_move_second;
+  assign move_pop = move_head_q.valid && hitmem_upd_move_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_head_q <= '0;
+      move_next_q <= '0;
+    end else if (move_event) begin
+      move_head_q <= move_first.valid ? move_first : move_second;
+      move_next_q <= move_first.valid ? move_second : '0;
+    end else if (move_pop) begin
+      move_head_q <= move_next_q;
+      move_next_q <= '0;
+    end
+  end
+
+  assign upd_hitmem_move = move_head_q;
+
+  // hit and age clear of the new location, after a compaction has moved its bits
+  assign clr_want = apply_start && (plan_em_plan.stash_add || plan_em_plan.log_only ||
+                                    plan_em_plan.add_bucket);
+  assign clr_fire = clr_defer_q && !move_head_q.valid && hitmem_upd_move_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clr_valid_q <= 1'b0;
-      clr_wide_q  <= 1'b0;
-      clr_loc_q   <= '0;
-    end else if (apply_start || clr_valid_q) begin
-      clr_valid_q         <= apply_start && (plan_em_plan.stash_add || plan_em_plan.log_only ||
-                                             plan_em_plan.add_bucket);
-      clr_wide_q <= ctrl_em_wide;
-      clr_loc_q.valid <= apply_start;
-      clr_loc_q.stash <= plan_em_plan.stash_add;
-      clr_loc_q.bank <= plan_em_plan.stash_add ? '0 : lanes_all_bank[plan_em_plan.add_lane];
-      clr_loc_q.row <= plan_em_plan.stash_add ? '0 : lanes_all_row[plan_em_plan.add_lane];
-      clr_loc_q.slot <= plan_em_plan.stash_add ? '0 : plan_em_plan.add_slot;
+      clr_defer_q <= 1'b0;
+    end else if (apply_start || clr_valid_q || clr_defer_q) begin
+      clr_valid_q <= (clr_want && !apply_move.valid) || clr_fire;
+      clr_defer_q <= (clr_want && apply_move.valid) || (clr_defer_q && !clr_fire);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_wide_q <= 1'b0;
+      clr_loc_q  <= '0;
+    end else if (apply_start) begin
+      clr_wide_q          <= ctrl_em_wide;
+      clr_loc_q.valid     <= 1'b1;
+      clr_loc_q.stash     <= plan_em_plan.stash_add;
+      clr_loc_q.bank      <= plan_em_plan.stash_add ? '0 : lanes_all_bank[plan_em_plan.add_lane];
+      clr_loc_q.row       <= plan_em_plan.stash_add ? '0 : lanes_all_row[plan_em_plan.add_lane];
+      clr_loc_q.slot      <= plan_em_plan.stash_add ? '0 : plan_em_plan.add_slot;
       clr_loc_q.stash_idx <= plan_em_plan.stash_add ? stash_free_idx_s2 : '0;
     end
   end
@@ -342,7 +415,7 @@ module kc_upd_em
   assign upd_hitmem_clr_wide = clr_wide_q;
 
   assign apply_done = (seq_all_state == EM_APPLY) && lanes_em_apply_idle && !apply_stash_hit_q &&
-      !apply_stash_add_q;
+      !apply_stash_add_q && !clr_defer_q;
   assign em_ctrl_apply_done = apply_done;
 
   assign em_plan_stash = '{
@@ -386,7 +459,9 @@ module kc_upd_em
       .seq_plan_home_slot   (seq_plan_home_slot),
       .seq_em_stash_we      (seq_em_stash_we),
       .seq_em_stash_idx     (seq_em_stash_idx),
-      .seq_em_stash_entry   (seq_em_stash_entry)
+      .seq_em_stash_entry   (seq_em_stash_entry),
+      .seq_em_move_first    (seq_em_move_first),
+      .seq_em_move_second   (seq_em_move_second)
   );
 
   kc_upd_em_plan u_plan (

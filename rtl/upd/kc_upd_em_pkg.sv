@@ -88,4 +88,14 @@ package kc_upd_em_pkg;
     kc_em_row_t                wdata;
   } kc_upd_em_chain_wr_t;
 
+  // hit and age bits that follow an entry: a copy, or a merge into the bits already there
+  typedef struct packed {
+    logic                valid;
+    logic                merge;
+    kc_em_hit_loc_t      src;
+    kc_em_hit_loc_t      dst;
+    logic                wide;
+    logic [EM_SLOTS-1:0] guard;
+  } kc_upd_em_move_t;
+
 endpackage

@@ -40,12 +40,16 @@ module kc_upd_em_seq
 
     output logic                              seq_em_stash_we,
     output logic            [STASH_IDX_W-1:0] seq_em_stash_idx,
-    output kc_stash_entry_t                   seq_em_stash_entry
+    output kc_stash_entry_t                   seq_em_stash_entry,
+
+    output kc_upd_em_move_t seq_em_move_first,
+    output kc_upd_em_move_t seq_em_move_second
 );
 
   localparam int LANE_IDX_W = UPD_LANE_IDX_W;
   localparam int BOUND_W = UPD_BOUND_W;
   localparam int COPY_IDX_W = $clog2(STASH_MOVE_RESERVE);
+  localparam int COPY_BASE = STASH_N - STASH_MOVE_RESERVE;
 
   // one slot of an entry, upper half in the even slot of a pair
   function automatic kc_em_slot_t entry_slot(
@@ -131,7 +135,41 @@ module kc_upd_em_seq
   logic                                 copy_arm;
   logic                                 copies_free;
 
+  // hit and age bits that follow the chain
+  logic             [EM_SLOT_IDX_W-1:0] ch_victim_slot_q;
+  logic             [EM_SLOT_IDX_W-1:0] ch_place_slot_q;
+  logic                                 ch_compact_q;
+  logic             [EM_SLOT_IDX_W-1:0] ch_compact_from_q;
+  logic             [EM_SLOT_IDX_W-1:0] ch_compact_to_q;
+  logic             [EM_SLOT_IDX_W-1:0] place_slot;
+  logic             [EM_SLOT_IDX_W-1:0] compact_to;
+  logic                                 move_copy_ch;
+  logic                                 move_copy_rb;
+  logic                                 move_write_ch;
+  logic                                 move_write_rb;
+
   logic                                 new_tag;
+
+  function automatic kc_em_hit_loc_t row_loc(input logic [EM_BANK_IDX_W-1:0] bank,
+                                             input logic [EM_ROW_W-1:0] row,
+                                             input logic [EM_SLOT_IDX_W-1:0] slot);
+    kc_em_hit_loc_t loc;
+    loc       = '0;
+    loc.valid = 1'b1;
+    loc.bank  = bank;
+    loc.row   = row;
+    loc.slot  = slot;
+    return loc;
+  endfunction
+
+  function automatic kc_em_hit_loc_t copy_loc(input logic [COPY_IDX_W-1:0] idx);
+    kc_em_hit_loc_t loc;
+    loc           = '0;
+    loc.valid     = 1'b1;
+    loc.stash     = 1'b1;
+    loc.stash_idx = STASH_IDX_W'(COPY_BASE) + STASH_IDX_W'(idx);
+    return loc;
+  endfunction
 
   assign new_tag = ~em_all_cmd.parity;
 
@@ -282,18 +320,37 @@ module kc_upd_em_seq
     end
   end
 
+  // placed slot and compaction of a placement
+  always_comb begin
+    place_slot = '0;
+    compact_to = '0;
+    for (int s = EM_SLOTS - 1; s >= 0; s--) begin
+      if (plan_seq_fit.mask[s]) begin
+        place_slot = EM_SLOT_IDX_W'(s);
+      end
+      if (plan_seq_fit.move_to[s]) begin
+        compact_to = EM_SLOT_IDX_W'(s);
+      end
+    end
+  end
+
   // chain write registers
   always_ff @(posedge clk) begin
     if ((state_q == EM_CH_EVAL) && ch_eval_place) begin
-      ch_lane_q  <= plan_seq_fit.lane;
-      ch_wmask_q <= ch_place_mask;
-      ch_wdata_q <= ch_place_data;
+      ch_lane_q         <= plan_seq_fit.lane;
+      ch_wmask_q        <= ch_place_mask;
+      ch_wdata_q        <= ch_place_data;
+      ch_place_slot_q   <= place_slot;
+      ch_compact_q      <= plan_seq_fit.move_to != '0;
+      ch_compact_from_q <= plan_seq_fit.move_from;
+      ch_compact_to_q   <= compact_to;
     end else if (pick_take) begin
-      ch_lane_q       <= pick_lane;
-      ch_wmask_q      <= ch_disp_mask;
-      ch_wdata_q      <= ch_disp_data;
-      ch_victim_q     <= pick_victim;
-      ch_mover_slot_q <= mv_wide_q ? {pick_slot[1], 1'b0} : ch_disp_slot;
+      ch_lane_q        <= pick_lane;
+      ch_wmask_q       <= ch_disp_mask;
+      ch_wdata_q       <= ch_disp_data;
+      ch_victim_q      <= pick_victim;
+      ch_victim_slot_q <= ch_disp_slot;
+      ch_mover_slot_q  <= mv_wide_q ? {pick_slot[1], 1'b0} : ch_disp_slot;
     end else if (state_q == EM_RB_ISSUE) begin
       ch_lane_q <= '0;
     end else if ((state_q == EM_RB_READ) && lanes_all_got[0]) begin
@@ -418,6 +475,88 @@ module kc_upd_em_seq
       .cuckoo_stash_idx      (seq_em_stash_idx),
       .cuckoo_stash_entry    (seq_em_stash_entry)
   );
+
+  // hit and age bits: a displaced entry's bits go with its stash copy, and a mover's bits come from its copy. The
+  // bits of the old slot are merged into the copy again at the overwrite, for the hits that came in between.
+  assign move_copy_ch  = (state_q == EM_CH_COPY) && !ch_final_q && copy_ack;
+  assign move_copy_rb  = (state_q == EM_RB_COPY) && copy_ack;
+  assign move_write_ch = (state_q == EM_CH_WRITE) && ch_wr_done;
+  assign move_write_rb = path_pop;
+
+  always_comb begin
+    seq_em_move_first  = '0;
+    seq_em_move_second = '0;
+    if (move_copy_ch) begin
+      seq_em_move_first = '{
+          valid: 1'b1,
+          merge: 1'b0,
+          src: row_loc(lanes_all_bank[ch_lane_q], lanes_all_row[ch_lane_q], ch_victim_slot_q),
+          dst: copy_loc(copy_idx),
+          wide: ch_victim_q.wide,
+          guard: '0
+      };
+    end else if (move_copy_rb) begin
+      seq_em_move_first = '{
+          valid: 1'b1,
+          merge: 1'b0,
+          src: row_loc(lanes_all_bank[0], lanes_all_row[0], rb_writer_slot),
+          dst: copy_loc(copy_idx),
+          wide: ch_victim_q.wide,
+          guard: '0
+      };
+    end else if (move_write_ch && !ch_final_q) begin
+      seq_em_move_first = '{
+          valid: 1'b1,
+          merge: 1'b1,
+          src: row_loc(lanes_all_bank[ch_lane_q], lanes_all_row[ch_lane_q], ch_victim_slot_q),
+          dst: copy_loc(ch_victim_idx_q),
+          wide: ch_victim_q.wide,
+          guard: ch_wmask_q
+      };
+      seq_em_move_second = '{
+          valid: !mv_new_q,
+          merge: 1'b0,
+          src: copy_loc(mv_copy_idx_q),
+          dst: row_loc(lanes_all_bank[ch_lane_q], lanes_all_row[ch_lane_q], ch_mover_slot_q),
+          wide: mv_wide_q,
+          guard: ch_wmask_q
+      };
+    end else if (move_write_ch) begin
+      seq_em_move_first = '{
+          valid: ch_compact_q,
+          merge: 1'b0,
+          src: row_loc(lanes_all_bank[ch_lane_q], lanes_all_row[ch_lane_q], ch_compact_from_q),
+          dst: row_loc(lanes_all_bank[ch_lane_q], lanes_all_row[ch_lane_q], ch_compact_to_q),
+          wide: 1'b0,
+          guard: ch_wmask_q
+      };
+      seq_em_move_second = '{
+          valid: 1'b1,
+          merge: 1'b0,
+          src: copy_loc(mv_copy_idx_q),
+          dst: row_loc(lanes_all_bank[ch_lane_q], lanes_all_row[ch_lane_q], ch_place_slot_q),
+          wide: mv_wide_q,
+          guard: ch_wmask_q
+      };
+    end else if (move_write_rb) begin
+      seq_em_move_first = '{
+          valid: path_depth != BOUND_W'(1),
+          merge: 1'b1,
+          src: row_loc(lanes_all_bank[0], lanes_all_row[0], rb_writer_slot),
+          dst: copy_loc(ch_victim_idx_q),
+          wide: ch_victim_q.wide,
+          guard: ch_wmask_q
+      };
+      seq_em_move_second = '{
+          valid: 1'b1,
+          merge: 1'b0,
+          src: copy_loc(mv_copy_idx_q),
+          dst: row_loc(lanes_all_bank[0], lanes_all_row[0], path_slot),
+          wide: mv_wide_q,
+          guard: ch_wmask_q
+      };
+    end
+  end
 
   // chain to lanes, plan and hash
   assign seq_all_state         = state_q;

@@ -36,7 +36,14 @@ module kc_upd_rehash
 
     output logic           rehash_hitmem_clr_valid,
     output kc_em_hit_loc_t rehash_hitmem_clr_loc,
-    output logic           rehash_hitmem_clr_wide
+    output logic           rehash_hitmem_clr_wide,
+
+    output logic           rehash_hitmem_move_valid,
+    input  logic           hitmem_rehash_move_ready,
+    output logic           rehash_hitmem_move_merge,
+    output kc_em_hit_loc_t rehash_hitmem_move_src,
+    output kc_em_hit_loc_t rehash_hitmem_move_dst,
+    output logic           rehash_hitmem_move_wide
 );
 
   localparam int BANKS = EM_BANKS_PER_WAY;
@@ -152,6 +159,18 @@ module kc_upd_rehash
   logic                                               clr_valid_q;
   kc_em_hit_loc_t                                     clr_loc_q;
   logic                                               clr_wide_q;
+
+  // hit and age bits: copied with the entry, merged again when the old slots are emptied
+  logic             [  ENTRY_IDX_W-1:0]               copy_src_q       [ENTRY_N];
+  logic             [      ENTRY_N-1:0]               copy_wide_q;
+  logic                                               move_valid_q;
+  logic                                               move_merge_q;
+  kc_em_hit_loc_t                                     move_src_q;
+  kc_em_hit_loc_t                                     move_dst_q;
+  logic                                               move_wide_q;
+  logic             [  ENTRY_CNT_W-1:0]               merge_idx_q;
+  logic                                               merge_issue;
+  logic                                               merges_done;
 
   assign gen_old = way_q ? gen_b_q : gen_a_q;
   assign row_start = (state_q == RH_IDLE) && active_q && !paused_q && !notice_q && !ctrl_rehash_hold;
@@ -283,13 +302,13 @@ module kc_upd_rehash
         else if (copy_count_q != '0) state_d = RH_UNDO_ISSUE;
         else state_d = RH_IDLE;
       end
-      RH_COPY: if (port_all_done) state_d = RH_PICK;
+      RH_COPY: if (port_all_done && !move_valid_q) state_d = RH_PICK;
       RH_UNDO_ISSUE: state_d = RH_UNDO;
       RH_UNDO: begin
         if (port_all_done) state_d = (undo_idx_q == copy_count_q) ? RH_IDLE : RH_UNDO_ISSUE;
       end
       RH_DRAIN: if (drain_q == '0) state_d = RH_CLEAR;
-      RH_CLEAR: if (port_all_done) state_d = RH_IDLE;
+      RH_CLEAR: if (port_all_done && merges_done) state_d = RH_IDLE;
       default: state_d = RH_IDLE;
     endcase
   end
@@ -560,6 +579,89 @@ module kc_upd_rehash
       clr_wide_q <= ent_wide_q;
     end
   end
+
+  function automatic kc_em_hit_loc_t first_slot_loc(input logic [EM_BANK_IDX_W-1:0] bank,
+                                                    input logic [EM_ROW_W-1:0] row,
+                                                    input logic [EM_SLOTS-1:0] mask);
+    kc_em_hit_loc_t loc;
+    loc       = '0;
+    loc.valid = 1'b1;
+    loc.bank  = bank;
+    loc.row   = row;
+    for (int s = EM_SLOTS - 1; s >= 0; s--) begin
+      if (mask[s]) begin
+        loc.slot = EM_SLOT_IDX_W'(s);
+      end
+    end
+    return loc;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if ((state_q == RH_FIT) && fit_valid) begin
+      copy_src_q[ENTRY_IDX_W'(copy_count_q)]  <= ent_idx_q;
+      copy_wide_q[ENTRY_IDX_W'(copy_count_q)] <= ent_wide_q;
+    end
+  end
+
+  // one move at a time: the copy's bits when it is written, then a merge per copy after the drain
+  assign merges_done = (merge_idx_q == copy_count_q);
+  assign merge_issue = (state_q == RH_CLEAR) && !merges_done && !move_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_valid_q <= 1'b0;
+      merge_idx_q  <= '0;
+    end else begin
+      if (((state_q == RH_FIT) && fit_valid) || merge_issue) begin
+        move_valid_q <= 1'b1;
+      end else if (hitmem_rehash_move_ready) begin
+        move_valid_q <= 1'b0;
+      end
+      if (row_start) begin
+        merge_idx_q <= '0;
+      end else if (merge_issue) begin
+        merge_idx_q <= merge_idx_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == RH_FIT) && fit_valid) begin
+      move_merge_q <= 1'b0;
+      move_src_q <= first_slot_loc(
+          {
+            way_q, ent_idx_q[ENTRY_IDX_W-1:EM_SLOT_IDX_W]
+          },
+          src_row_q,
+          EM_SLOTS'(1) << ent_idx_q[EM_SLOT_IDX_W-1:0]
+      );
+      move_dst_q <= first_slot_loc({way_q, fit_bank}, bucket.row, fit_mask);
+      move_wide_q <= ent_wide_q;
+    end else if (merge_issue) begin
+      move_merge_q <= 1'b1;
+      move_src_q <= first_slot_loc(
+          {
+            way_q, copy_src_q[ENTRY_IDX_W'(merge_idx_q)][ENTRY_IDX_W-1:EM_SLOT_IDX_W]
+          },
+          src_row_q,
+          EM_SLOTS'(1) << copy_src_q[ENTRY_IDX_W'(merge_idx_q)][EM_SLOT_IDX_W-1:0]
+      );
+      move_dst_q <= first_slot_loc(
+          {
+            way_q, copies_q[ENTRY_IDX_W'(merge_idx_q)].bank
+          },
+          copies_q[ENTRY_IDX_W'(merge_idx_q)].row,
+          copies_q[ENTRY_IDX_W'(merge_idx_q)].mask
+      );
+      move_wide_q <= copy_wide_q[ENTRY_IDX_W'(merge_idx_q)];
+    end
+  end
+
+  assign rehash_hitmem_move_valid = move_valid_q;
+  assign rehash_hitmem_move_merge = move_merge_q;
+  assign rehash_hitmem_move_src   = move_src_q;
+  assign rehash_hitmem_move_dst   = move_dst_q;
+  assign rehash_hitmem_move_wide  = move_wide_q;
 
   // maintenance ports of the way
   always_comb begin

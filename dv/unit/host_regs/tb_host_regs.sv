@@ -27,6 +27,10 @@ module tb_host_regs;
   logic [13:0] scan_host_cursor = 14'd8200;
   logic [15:0] scan_host_passes = 16'h00a5;
   logic [L3_ROW_W-1:0] lpm_host_split = 13'd4321;
+  logic host_aclhit_rd_valid, host_aclhit_rd_clear;
+  logic [8:0] host_aclhit_rd_word;
+  logic aclhit_host_rd_done = 1'b0;
+  logic [31:0] aclhit_host_rd_data = '0;
   logic host_keybld_prof_we;
   logic [PROFILE_IDX_W-1:0] host_keybld_prof_addr;
   kc_profile_t host_keybld_prof_wdata;
@@ -89,6 +93,11 @@ module tb_host_regs;
       .scan_host_cursor        (scan_host_cursor),
       .scan_host_passes        (scan_host_passes),
       .lpm_host_split          (lpm_host_split),
+      .host_aclhit_rd_valid    (host_aclhit_rd_valid),
+      .host_aclhit_rd_clear    (host_aclhit_rd_clear),
+      .host_aclhit_rd_word     (host_aclhit_rd_word),
+      .aclhit_host_rd_done     (aclhit_host_rd_done),
+      .aclhit_host_rd_data     (aclhit_host_rd_data),
       .host_keybld_prof_we     (host_keybld_prof_we),
       .host_keybld_prof_addr   (host_keybld_prof_addr),
       .host_keybld_prof_wdata  (host_keybld_prof_wdata),
@@ -108,14 +117,14 @@ module tb_host_regs;
   task automatic axi_write(input logic [15:0] addr, input logic [31:0] data);
     @(negedge clk);
     s_axi_awvalid = 1'b1;
-    s_axi_awaddr = addr;
-    s_axi_wvalid = 1'b1;
-    s_axi_wdata = data;
-    s_axi_bready = 1'b1;
+    s_axi_awaddr  = addr;
+    s_axi_wvalid  = 1'b1;
+    s_axi_wdata   = data;
+    s_axi_bready  = 1'b1;
     do @(posedge clk); while (!(s_axi_awready && s_axi_wready));
     @(negedge clk);
     s_axi_awvalid = 1'b0;
-    s_axi_wvalid = 1'b0;
+    s_axi_wvalid  = 1'b0;
     while (!s_axi_bvalid) @(negedge clk);
     @(negedge clk);
     s_axi_bready = 1'b0;
@@ -124,8 +133,8 @@ module tb_host_regs;
   task automatic axi_read(input logic [15:0] addr, output logic [31:0] data);
     @(negedge clk);
     s_axi_arvalid = 1'b1;
-    s_axi_araddr = addr;
-    s_axi_rready = 1'b1;
+    s_axi_araddr  = addr;
+    s_axi_rready  = 1'b1;
     do @(posedge clk); while (!s_axi_arready);
     @(negedge clk);
     s_axi_arvalid = 1'b0;
@@ -144,7 +153,7 @@ module tb_host_regs;
       @(posedge clk);
       if (host_scan_peek_valid) begin
         peek_seen++;
-        peek_addr_seen = host_scan_peek_addr;
+        peek_addr_seen  = host_scan_peek_addr;
         peek_stash_seen = host_scan_peek_stash;
         repeat (5) @(posedge clk);
         @(negedge clk);
@@ -156,17 +165,43 @@ module tb_host_regs;
     end
   end
 
+  // an acl window read answered by a stand-in bit store after a set delay
+  function automatic logic [31:0] acl_word_value(input logic [8:0] word);
+    return {word, 7'h35, ~word, 7'h4a};
+  endfunction
+
+  int acl_seen = 0;
+  int acl_delay = 2;
+  logic [8:0] acl_word_seen;
+  logic acl_clear_seen;
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (host_aclhit_rd_valid) begin
+        acl_seen++;
+        acl_word_seen  = host_aclhit_rd_word;
+        acl_clear_seen = host_aclhit_rd_clear;
+        repeat (acl_delay - 1) @(posedge clk);
+        @(negedge clk);
+        aclhit_host_rd_done = 1'b1;
+        aclhit_host_rd_data = acl_word_value(acl_word_seen);
+        @(negedge clk);
+        aclhit_host_rd_done = 1'b0;
+      end
+    end
+  end
+
   initial begin
     logic [31:0] r;
     s_axi_awvalid = 0;
-    s_axi_wvalid = 0;
-    s_axi_bready = 0;
+    s_axi_wvalid  = 0;
+    s_axi_bready  = 0;
     s_axi_arvalid = 0;
-    s_axi_rready = 0;
-    s_axi_awaddr = '0;
-    s_axi_araddr = '0;
-    s_axi_wdata = '0;
-    all_host_evt = '0;
+    s_axi_rready  = 0;
+    s_axi_awaddr  = '0;
+    s_axi_araddr  = '0;
+    s_axi_wdata   = '0;
+    all_host_evt  = '0;
     #0.5 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -222,6 +257,31 @@ module tb_host_regs;
     axi_read(16'h0068, r);
     check("HIT_WIN_DATA second read", r, {1'b1, 19'd0, 12'h5a3 ^ 12'habc});
     check("window request stash 0", 32'(peek_stash_seen), 0);
+
+    // acl hit-bit window
+    axi_write(16'h0070, 32'h8000_0105);
+    repeat (4) @(posedge clk);
+    check("acl window request count", 32'(acl_seen), 1);
+    check("acl window word", 32'(acl_word_seen), 32'h105);
+    check("acl window clear", 32'(acl_clear_seen), 1);
+    axi_read(16'h0070, r);
+    check("ACL_HIT_WIN_ADDR", r, 32'hc000_0105);
+    axi_read(16'h0074, r);
+    check("ACL_HIT_WIN_DATA", r, acl_word_value(9'h105));
+    acl_delay = 20;
+    axi_write(16'h0070, 32'h0000_0021);
+    axi_read(16'h0070, r);
+    check("ACL_HIT_WIN_ADDR valid cleared by the write", r, 32'h0000_0021);
+    check("acl window clear 0", 32'(acl_clear_seen), 0);
+    repeat (24) @(posedge clk);
+    axi_read(16'h0070, r);
+    check("ACL_HIT_WIN_ADDR valid", r, 32'h4000_0021);
+    axi_read(16'h0074, r);
+    check("ACL_HIT_WIN_DATA second read", r, acl_word_value(9'h021));
+    axi_write(16'h0074, 32'h0);
+    axi_read(16'h0074, r);
+    check("ACL_HIT_WIN_DATA read only", r, acl_word_value(9'h021));
+    check("acl window request count 2", 32'(acl_seen), 2);
 
     // lpm, acl and aged counters
     for (int i = 0; i < 7; i++) begin

@@ -12,56 +12,63 @@ module tb_upd_scan;
 
   typedef logic [HitBitsW-1:0] bits_t;
 
-  logic                 clk = 1'b0;
-  logic                 rst_n = 1'b1;
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b1;
 
   // lookup hits and engine clears
-  kc_em_res_t           em_res_s13;
-  logic                 em_hitmem_wide_s13;
-  logic                 upd_hitmem_clr_valid;
-  kc_em_hit_loc_t       upd_hitmem_clr_loc;
-  logic                 upd_hitmem_clr_wide;
-  logic                 hitmem_host_hit_drop;
+  kc_em_res_t                    em_res_s13;
+  logic                          em_hitmem_wide_s13;
+  logic                          upd_hitmem_clr_valid;
+  kc_em_hit_loc_t                upd_hitmem_clr_loc;
+  logic                          upd_hitmem_clr_wide;
+  logic                          hitmem_host_hit_drop;
 
   // scan
-  logic                 host_scan_enable;
-  logic [          1:0] host_scan_limit;
-  logic [         31:0] host_scan_interval;
-  logic                 host_scan_peek_valid;
-  logic                 host_scan_peek_stash;
-  logic [ HitAddrW-1:0] host_scan_peek_addr;
-  logic                 scan_host_peek_done;
-  logic [  HitRowW-1:0] scan_host_peek_data;
-  logic [ ScanPosW-1:0] scan_host_cursor;
-  logic [         15:0] scan_host_passes;
-  logic                 ctrl_scan_idle;
-  logic                 scan_ctrl_aged_valid;
-  kc_em_hit_loc_t       scan_ctrl_aged_loc;
-  logic                 ctrl_scan_aged_ready;
-  logic                 scan_hitmem_req;
-  logic                 scan_hitmem_stash;
-  logic                 scan_hitmem_age;
-  logic [ HitAddrW-1:0] scan_hitmem_addr;
-  logic                 hitmem_scan_gnt;
-  logic                 hitmem_scan_rvalid;
-  logic [  HitRowW-1:0] hitmem_scan_rdata;
+  logic                          host_scan_enable;
+  logic           [         1:0] host_scan_limit;
+  logic           [        31:0] host_scan_interval;
+  logic                          host_scan_peek_valid;
+  logic                          host_scan_peek_stash;
+  logic           [HitAddrW-1:0] host_scan_peek_addr;
+  logic                          scan_host_peek_done;
+  logic           [ HitRowW-1:0] scan_host_peek_data;
+  logic           [ScanPosW-1:0] scan_host_cursor;
+  logic           [        15:0] scan_host_passes;
+  logic                          ctrl_scan_idle;
+  logic                          scan_ctrl_aged_valid;
+  kc_em_hit_loc_t                scan_ctrl_aged_loc;
+  logic                          ctrl_scan_aged_ready;
+  logic                          scan_hitmem_req;
+  logic                          scan_hitmem_stash;
+  logic                          scan_hitmem_age;
+  logic           [HitAddrW-1:0] scan_hitmem_addr;
+  logic                          hitmem_scan_gnt;
+  logic                          hitmem_scan_rvalid;
+  logic           [ HitRowW-1:0] hitmem_scan_rdata;
 
   kc_hitmem u_hitmem (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .em_res_s13          (em_res_s13),
-      .em_hitmem_wide_s13  (em_hitmem_wide_s13),
-      .upd_hitmem_clr_valid(upd_hitmem_clr_valid),
-      .upd_hitmem_clr_loc  (upd_hitmem_clr_loc),
-      .upd_hitmem_clr_wide (upd_hitmem_clr_wide),
-      .hitmem_host_hit_drop(hitmem_host_hit_drop),
-      .scan_hitmem_req     (scan_hitmem_req),
-      .scan_hitmem_stash   (scan_hitmem_stash),
-      .scan_hitmem_age     (scan_hitmem_age),
-      .scan_hitmem_addr    (scan_hitmem_addr),
-      .hitmem_scan_gnt     (hitmem_scan_gnt),
-      .hitmem_scan_rvalid  (hitmem_scan_rvalid),
-      .hitmem_scan_rdata   (hitmem_scan_rdata)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .em_res_s13           (em_res_s13),
+      .em_hitmem_wide_s13   (em_hitmem_wide_s13),
+      .upd_hitmem_clr_valid (upd_hitmem_clr_valid),
+      .upd_hitmem_clr_loc   (upd_hitmem_clr_loc),
+      .upd_hitmem_clr_wide  (upd_hitmem_clr_wide),
+      .hitmem_host_hit_drop (hitmem_host_hit_drop),
+      .upd_hitmem_move_valid(1'b0),
+      .hitmem_upd_move_ready(),
+      .upd_hitmem_move_merge(1'b0),
+      .upd_hitmem_move_src  ('0),
+      .upd_hitmem_move_dst  ('0),
+      .upd_hitmem_move_wide (1'b0),
+      .upd_hitmem_move_guard('0),
+      .scan_hitmem_req      (scan_hitmem_req),
+      .scan_hitmem_stash    (scan_hitmem_stash),
+      .scan_hitmem_age      (scan_hitmem_age),
+      .scan_hitmem_addr     (scan_hitmem_addr),
+      .hitmem_scan_gnt      (hitmem_scan_gnt),
+      .hitmem_scan_rvalid   (hitmem_scan_rvalid),
+      .hitmem_scan_rdata    (hitmem_scan_rdata)
   );
 
   kc_upd_scan u_scan (
@@ -116,35 +123,35 @@ module tb_upd_scan;
   endtask
 
   // traffic settings of the running phase
-  int     hit_percent = 30;
-  int     clear_percent = 3;
-  int     near_percent = 50;
-  int     cmd_percent = 2;
-  int     accept_percent = 70;
+  int    hit_percent = 30;
+  int    clear_percent = 3;
+  int    near_percent = 50;
+  int    cmd_percent = 2;
+  int    accept_percent = 70;
 
   // controller stand-in
-  int     ctrl_busy = 0;
-  logic   ctrl_take;
+  int    ctrl_busy = 0;
+  logic  ctrl_take;
 
   // step in flight as the testbench sees it
-  bit     step_busy = 0;
-  bit     step_age = 0;
-  bit     step_fresh = 0;
-  bit     step_stash = 0;
-  int     step_addr = 0;
-  bits_t  step_expect [EM_SLOTS];
-  bit     expect_offer [EM_SLOTS];
-  bit     offered [EM_SLOTS];
-  bit     offers_open = 0;
-  int     step_owner_addr = 0;
-  bit     step_owner_stash = 0;
+  bit    step_busy = 0;
+  bit    step_age = 0;
+  bit    step_fresh = 0;
+  bit    step_stash = 0;
+  int    step_addr = 0;
+  bits_t step_expect           [EM_SLOTS];
+  bit    expect_offer          [EM_SLOTS];
+  bit    offered               [EM_SLOTS];
+  bit    offers_open = 0;
+  int    step_owner_addr = 0;
+  bit    step_owner_stash = 0;
 
-  int     peek_addr_q = 0;
-  bit     peek_stash_q = 0;
-  int     peek_addr_prev = 0;
-  bit     peek_stash_prev = 0;
-  int     last_window_addr = -1;
-  bit     last_window_stash = 0;
+  int    peek_addr_q = 0;
+  bit    peek_stash_q = 0;
+  int    peek_addr_prev = 0;
+  bit    peek_stash_prev = 0;
+  int    last_window_addr = -1;
+  bit    last_window_stash = 0;
 
   // requests of one cycle
   task automatic drive_requests();
@@ -196,8 +203,8 @@ module tb_upd_scan;
         wide = 1'b0;
       end
       upd_hitmem_clr_valid = 1'b1;
-      upd_hitmem_clr_loc = loc;
-      upd_hitmem_clr_wide = wide;
+      upd_hitmem_clr_loc   = loc;
+      upd_hitmem_clr_wide  = wide;
     end
   endtask
 
@@ -208,12 +215,12 @@ module tb_upd_scan;
     bit wide;
     int a;
     if (upd_hitmem_clr_valid) begin
-      loc = upd_hitmem_clr_loc;
-      set = 1'b0;
+      loc  = upd_hitmem_clr_loc;
+      set  = 1'b0;
       wide = upd_hitmem_clr_wide;
     end else if (em_res_s13.hit) begin
-      loc = em_res_s13.loc;
-      set = 1'b1;
+      loc  = em_res_s13.loc;
+      set  = 1'b1;
       wide = em_hitmem_wide_s13;
     end else begin
       return;
@@ -237,8 +244,12 @@ module tb_upd_scan;
     if (!offers_open) return;
     for (int s = 0; s < EM_SLOTS; s++) begin
       if (expect_offer[s] && !offered[s]) begin
-        fail($sformatf("%s %0d slot %0d aged but not offered", step_owner_stash ? "stash" : "row",
-                       step_owner_addr, s));
+        fail($sformatf(
+             "%s %0d slot %0d aged but not offered",
+             step_owner_stash ? "stash" : "row",
+             step_owner_addr,
+             s
+             ));
       end
     end
     offers_open = 0;
@@ -279,7 +290,11 @@ module tb_upd_scan;
     host_scan_peek_valid = 1'b0;
     peek_addr_prev = peek_addr_q;
     peek_stash_prev = peek_stash_q;
-    if ((!peek_pending && $urandom_range(999) < 3) || (peek_pending && $urandom_range(999) < 20)) begin
+    if ((!peek_pending && $urandom_range(
+            999
+        ) < 3) || (peek_pending && $urandom_range(
+            999
+        ) < 20)) begin
       host_scan_peek_valid = 1'b1;
       host_scan_peek_stash = ($urandom_range(7) == 0);
       host_scan_peek_addr = host_scan_peek_stash ? HitAddrW'($urandom_range(STASH_N - 1)) :
@@ -291,18 +306,39 @@ module tb_upd_scan;
 
     #0.4;
     if ($test$plusargs("trace") && cycle < 40)
-      $display("c%0d st=%0d req=%b age=%b gnt=%b rv=%b rd=%h val=%b rdy=%b idle=%b cand=%b own=%b loc=%0d hit=%b clr=%b",
-               cycle, u_scan.scan_state, scan_hitmem_req, scan_hitmem_age, hitmem_scan_gnt, hitmem_scan_rvalid,
-               hitmem_scan_rdata, scan_ctrl_aged_valid, ctrl_scan_aged_ready, ctrl_scan_idle, u_scan.scan_cand,
-               u_scan.scan_owned, scan_ctrl_aged_loc.slot, em_res_s13.hit, upd_hitmem_clr_valid);
+      $display(
+          "c%0d st=%0d req=%b age=%b gnt=%b rv=%b rd=%h val=%b rdy=%b idle=%b cand=%b own=%b loc=%0d hit=%b clr=%b",
+          cycle,
+          u_scan.scan_state,
+          scan_hitmem_req,
+          scan_hitmem_age,
+          hitmem_scan_gnt,
+          hitmem_scan_rvalid,
+          hitmem_scan_rdata,
+          scan_ctrl_aged_valid,
+          ctrl_scan_aged_ready,
+          ctrl_scan_idle,
+          u_scan.scan_cand,
+          u_scan.scan_owned,
+          scan_ctrl_aged_loc.slot,
+          em_res_s13.hit,
+          upd_hitmem_clr_valid
+      );
 
     // read data of the request granted two cycles ago
     if (hitmem_scan_rvalid) begin
       if (!step_busy) fail("read data without a grant");
       for (int s = 0; s < EM_SLOTS; s++) begin
         if ((!step_stash || s == 0) && hitmem_scan_rdata[s*3+:3] != step_expect[s]) begin
-          fail($sformatf("%s %s %0d slot %0d bits %b, model %b", step_age ? "step" : "window",
-                         step_stash ? "stash" : "row", step_addr, s, hitmem_scan_rdata[s*3+:3], step_expect[s]));
+          fail($sformatf(
+               "%s %s %0d slot %0d bits %b, model %b",
+               step_age ? "step" : "window",
+               step_stash ? "stash" : "row",
+               step_addr,
+               s,
+               hitmem_scan_rdata[s*3+:3],
+               step_expect[s]
+               ));
         end
       end
       if (step_age) begin
@@ -343,16 +379,18 @@ module tb_upd_scan;
       end
       if (!scan_hitmem_age) begin
         last_window_stash = scan_hitmem_stash;
-        last_window_addr = int'(scan_hitmem_addr);
+        last_window_addr  = int'(scan_hitmem_addr);
       end
-      step_busy = 1;
-      step_age = scan_hitmem_age;
+      step_busy  = 1;
+      step_age   = scan_hitmem_age;
       step_stash = scan_hitmem_stash;
-      step_addr = int'(scan_hitmem_addr);
+      step_addr  = int'(scan_hitmem_addr);
       step_fresh = ctrl_scan_idle;
       if (scan_hitmem_stash) begin
-        if (scan_hitmem_age) model_stash[step_addr%STASH_N] = model_aged(model_stash[step_addr%STASH_N]);
-        for (int s = 0; s < EM_SLOTS; s++) step_expect[s] = (s == 0) ? model_stash[step_addr%STASH_N] : 3'b000;
+        if (scan_hitmem_age)
+          model_stash[step_addr%STASH_N] = model_aged(model_stash[step_addr%STASH_N]);
+        for (int s = 0; s < EM_SLOTS; s++)
+        step_expect[s] = (s == 0) ? model_stash[step_addr%STASH_N] : 3'b000;
       end else begin
         for (int s = 0; s < EM_SLOTS; s++) begin
           if (scan_hitmem_age) model_row[step_addr][s] = model_aged(model_row[step_addr][s]);
@@ -380,7 +418,7 @@ module tb_upd_scan;
       end
       busy_next = $urandom_range(3, 30);
     end else if (cmd_start) begin
-      busy_next = $urandom_range(1, 20);
+      busy_next   = $urandom_range(1, 20);
       offers_open = 0;
     end
 
@@ -454,8 +492,8 @@ module tb_upd_scan;
         hit_percent = 30;
       end
       for (int c = 0; c < phase_cycles; c++) run_cycle();
-      $display("phase %0d: limit %0d, %0d steps, %0d counted, %0d offers taken, passes %0d", phase, next_limit,
-               steps, fresh_steps, offers, scan_host_passes);
+      $display("phase %0d: limit %0d, %0d steps, %0d counted, %0d offers taken, passes %0d", phase,
+               next_limit, steps, fresh_steps, offers, scan_host_passes);
     end
 
     // drain
@@ -470,8 +508,8 @@ module tb_upd_scan;
     if (scan_host_passes < 16'd4) fail($sformatf("only %0d passes", scan_host_passes));
     if (offers == 0) fail("no offer taken");
     if (peeks == 0) fail("no window read");
-    $display("steps %0d, counted %0d, offers %0d, window reads %0d, passes %0d", steps, fresh_steps, offers,
-             peeks, scan_host_passes);
+    $display("steps %0d, counted %0d, offers %0d, window reads %0d, passes %0d", steps,
+             fresh_steps, offers, peeks, scan_host_passes);
     if (fails != 0) begin
       $display("%0d failures", fails);
       $fatal(1, "scan test failed");

@@ -1,0 +1,43 @@
+module kc_upd_em_move_chk
+  import kc_pkg::*;
+  import kc_upd_em_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic            move_event,
+    // only the valid bits are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kc_upd_em_move_t move_head_q,
+    input kc_upd_em_move_t move_next_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            move_pop,
+    input logic            clr_defer_q,
+    input logic            upd_hitmem_clr_valid
+);
+
+  logic chk_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_live <= 1'b0;
+    end else begin
+      chk_live <= 1'b1;
+    end
+  end
+
+  // the chain leaves the two-entry queue time to drain between its events
+  a_move_room :
+  assert property (@(posedge clk) disable iff (!chk_live)
+    move_event |-> !move_head_q.valid || (move_pop && !move_next_q.valid));
+
+  a_next_behind_head :
+  assert property (@(posedge clk) disable iff (!chk_live) move_next_q.valid |-> move_head_q.valid);
+
+  // a deferred clear leaves only after the compaction it waits for
+  a_clear_after_moves :
+  assert property (@(posedge clk) disable iff (!chk_live) upd_hitmem_clr_valid && $past(
+      clr_defer_q
+  ) |-> !move_head_q.valid);
+
+endmodule
