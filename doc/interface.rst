@@ -821,7 +821,7 @@ entry, the entry is copied into a free stash entry among 60 to 63. The copy is e
 the row write that puts the entry back into a bucket has completed, and every copy is empty before the command
 commits or fails. While an entry is only in its copy, a lookup of it returns ``em_stash`` set, so ``em_stash`` of an
 entry that a command moves can take either value until the command's receipt. Compaction inside one row needs no
-copy. The hit and age bits of a slot are not changed by a move or a compaction.
+copy. The hit and age bits of a moved entry follow it, as stated in `Hit and age bits`_.
 
 Rehash
 ~~~~~~
@@ -855,9 +855,9 @@ row, after the next ``EM_DELETE`` answered ``OK``, and it pauses again if the ro
 
 A command that arrives while a row is in progress waits until the row is finished, and the rehash starts no row while
 a command is in progress or while one of its notices waits to be sent. A rehash changes no lookup answer, commits
-nothing and leaves ``EPOCH`` and ``EM_COUNT`` unchanged. The hit and age bits of a copy's slots are cleared when the
-copy is written, so an entry's bits restart from zero when it moves, and the bits of the emptied old slots are left as
-they are.
+nothing and leaves ``EPOCH`` and ``EM_COUNT`` unchanged. The hit and age bits of an entry are copied to its new slots
+when the copy is written and merged again when the old slots are emptied, so a rehash changes neither the hit bit nor
+the age of an entry.
 
 Receipts of a rehash
 ^^^^^^^^^^^^^^^^^^^^
@@ -1766,6 +1766,15 @@ nothing. The slave handles one read and one write at a time, and accepts ``AW`` 
      - ``LPM_SPLIT``
      - RO
      - Bits 12:0 the committed IPv4/IPv6 split row of L3, reset 6,144. Rows below it hold IPv4 buckets.
+   * - 0x0070
+     - ``ACL_HIT_WIN_ADDR``
+     - RW
+     - Bits 8:0 the word to read (see `Hit and age bits`_), bit 31 ``clear`` (clear the bits read). Bit 30 ``valid``
+       is read only, cleared by the write and set when the read it started has completed. A write starts a read.
+   * - 0x0074
+     - ``ACL_HIT_WIN_DATA``
+     - RO
+     - Bits 31:0 the word read by the last completed ``ACL_HIT_WIN_ADDR`` read.
    * - 0x0080 + 4 *w*
      - ``WIN_DATA[w]``
      - RW
@@ -1864,7 +1873,7 @@ queue, so a snapshot taken while the receipt queue is backpressured can count re
      - Cycles in which a maintenance access waited for a table port.
    * - 21
      - ``HIT_DROPS``
-     - Hit-bit updates dropped (see `Hit and age bits`_).
+     - EM hit-bit updates dropped (see `Hit and age bits`_). ``IRQ_STATUS`` bit 4 is set by the same event.
 
 Error handling
 --------------
@@ -2118,14 +2127,101 @@ Audit limitations
 Hit and age bits
 ~~~~~~~~~~~~~~~~
 
-Every EM slot and stash entry has a hit bit and a two-bit age. A lookup hit sets the hit bit of the entry and clears its
-age (both slots of a 144-bit entry). When the update engine places an entry, it clears that slot's bits, and a lookup hit that meets
-this clear in the same cycle is dropped and counted in ``HIT_DROPS``, whichever slot the hit names. A cuckoo move or a
-compaction leaves the bits as they are, and a rehash copy starts with clear bits.
+Every EM slot and stash entry has a hit bit and a two-bit age, and every ACL slot and overflow entry has a hit bit.
+The EM bits are kept in a 1r1w RAM of 8,192 rows of 12 bits (one row per bank row) and in flops for the 64 stash
+entries. The ACL bits are flops, 8,192 for the banks and 256 for the overflow.
+
+EM bits
+^^^^^^^
+
+A lookup hit sets the hit bit of the entry it found and clears its age (both slots of a 144-bit entry). A step of
+the aging scan turns a set hit bit into age 0 with the hit bit clear, and otherwise adds one to the age, up to 3.
+When the update engine places a new entry, it clears the bits of the entry's slot or slots, or of its stash entry.
+
+The bits follow an entry that the engine moves, so a move neither resets nor advances the entry's age. Where a move
+merges two sets of bits of the same entry, the result has the hit bit set if either had it and the smaller of the
+two ages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Move
+     - Bits
+   * - Cuckoo displacement
+     - When the displaced entry is copied into a move-reserve stash entry (60 to 63), its bits are copied to that
+       entry. When the row write that overwrites its old slot completes, the old slot's bits are merged into the
+       copy's, which takes the hits that arrived in between.
+   * - Cuckoo placement and rollback write
+     - When the row write that puts an entry back into a bucket (at its new place, or at its old place during a
+       rollback) completes, the bits of the entry's move-reserve copy are copied to its slot or slots.
+   * - Compaction
+     - The bits of the moved entry are copied to its new slot before the bits of the new key's slots are cleared.
+   * - Rehash copy
+     - The bits of the old slot are copied to the new slots when the copy is written. When the old slots are
+       emptied, a drain after the cursor has passed the row, the old slot's bits are merged into the new slots' bits,
+       which takes the hits of lookups that still chose the old seed.
+
+A move takes one cycle of the bit store, or two when it copies between two different rows (a rehash copy). The bits
+of a slot that an entry has left keep their value and are cleared or overwritten when the next entry is placed
+there.
+
+A lookup hit is not applied, and is counted in ``HIT_DROPS`` and ``IRQ_STATUS`` bit 4, in two cases:
+
+* The hit arrives in a cycle in which the bit store applies a clear or a move step of the engine. The engine's
+  update wins, whichever slot the hit names.
+* The hit names a slot that a cuckoo, rollback or compaction row write has just given to another entry. For 22 cycles
+  (``LOOKUP_LATENCY``) after the engine hands over the move of such a write, a hit naming any slot of that write is
+  dropped, because it can come from a lookup that read the row before the write as well as after it. At most four
+  rows are guarded at once, which the engine's chain rate never exceeds. The move of a cuckoo or rollback write is
+  handed over when the write has completed. The move of a compaction is handed over when the command is applied,
+  before its row write, so a compaction write that waits for its table port longer than the guard can let a late
+  hit of the moved entry land in the new key's slot.
+
+A hit that names a move-reserve stash entry after that entry's bits have been copied back into a bucket comes from a
+lookup that found the copy before the entry returned. It is applied to the slot that the entry went to (hit bit set
+and age cleared there), until the reserve entry takes its next copy. Such a hit is not counted as dropped.
 
 The bits of one row, or of one stash entry, can be read through ``HIT_WIN_ADDR`` and ``HIT_WIN_DATA``. Slot *s* of a
 row is in bits 3\ *s* + 2 : 3\ *s* of ``HIT_WIN_DATA``, the hit bit in bit 3\ *s* and the age above it. A stash entry
 is in bits 2:0. The read does not change the bits.
+
+ACL bits
+^^^^^^^^
+
+Every ACL lookup sets the hit bit of the winner of each bank lane (the best visible matching slot of the lane's two
+banks, by the rank used for the result) and of the overflow winner. The bit of a lane winner that loses the final
+merge is set as well, so a set bit means that the rule matched and was the best in its lane, not that it decided
+the result. The final winner's bit is always among those set. A lookup that hits nothing, or whose matching slot is
+uncorrectable, sets no bit for that slot. A bit set by a lookup is visible to a window read started after the
+lookup's result has left the block.
+
+When the update engine places a rule (an insert of a new rule, or a change of priority or action that writes a new
+copy), it clears the bit of the slot or overflow entry that receives it, at the placement decision. A lookup bit set
+in the same cycle at that location is discarded, which loses nothing because the location held no visible rule. A
+delete leaves the bit as it is.
+
+The bits are read 32 at a time through ``ACL_HIT_WIN_ADDR`` and ``ACL_HIT_WIN_DATA``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Word *w*
+     - Bit *k* of ``ACL_HIT_WIN_DATA``
+   * - 0 to 255
+     - Bank *w* / 8, row 8 (*w* mod 8) + *k* / 4, slot *k* mod 4.
+   * - 256 to 263
+     - Overflow entry 32 (*w* - 256) + *k*.
+   * - 264 to 511
+     - 0.
+
+A write of ``ACL_HIT_WIN_ADDR`` starts the read of one word, which completes two cycles after the write is accepted.
+With ``clear`` set, the 32 bits read are cleared in the cycle in which they are read, and a bit set by a lookup in
+that same cycle stays set for the next read. A word can therefore be polled with ``clear`` set without losing a
+hit.
+
+ACL bits are not aged.
 
 Aging scan
 ^^^^^^^^^^
@@ -2272,8 +2368,16 @@ Where requests meet
      - As stated in `Register window`_: old or new, never a mix.
    * - A counter event and a snapshot
      - As stated in `Counters`_.
-   * - A lookup hit and the update engine's clear of hit bits in the same cycle
-     - The clear wins, and the hit update is dropped and counted, whichever slot it names.
+   * - A lookup hit and the update engine's clear or move step of the EM hit bits in the same cycle
+     - The engine's update wins, and the hit update is dropped and counted, whichever slot it names.
+   * - A lookup hit on a slot within 22 cycles of a move that gave the slot to another entry
+     - The hit update is dropped and counted.
+   * - A lookup hit on a move-reserve stash entry whose entry is back in a bucket
+     - The hit is applied to the entry's slot in the bucket.
+   * - An ACL lookup and the placement clear of the same slot or overflow entry in the same cycle
+     - The clear wins.
+   * - An ACL lookup and a clearing window read of the same word in the same cycle
+     - The lookup's bit stays set.
    * - A command and the init sweep
      - The command waits until the sweep has ended.
    * - A lookup hit and an aging step of the same row
