@@ -47,6 +47,8 @@ rtl/upd/kc_upd_lpm_port.sv
 rtl/upd/kc_upd_lpm_alloc.sv
 rtl/upd/kc_upd_lpm_search.sv
 rtl/upd/kc_upd_lpm_walk.sv
+rtl/upd/kc_upd_lpm_split.sv
+rtl/upd/kc_upd_lpm_image.sv
 rtl/upd/kc_upd_lpm_plan.sv
 rtl/upd/kc_upd_lpm_settle.sv
 rtl/upd/kc_upd_lpm.sv

@@ -15,3 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kc_alpm.sv" -match "*tmem_acl_lkp_fi
 
 // the encoder and decoder each keep their own copy of the position map, and a 16-slot bank instantiates both
 lint_off -rule VARHIDDEN -file "*rtl/common/kc_secded_enc.sv" -match "*data_position*"
+
+// the default length in pivots and L1 versions is the update engine's bookkeeping; lookups ignore it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpm/kc_lpm_lkp.sv" -match "*'l1_lpm_ver_s9'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpm/kc_lpm_lkp.sv" -match "*'pivot'*"

@@ -58,10 +58,12 @@ module kc_upd_lpm_chk
   logic vrf_cmd_write_ok;
 
   assign lpm_idle = (state_q == LPM_IDLE);
-  assign lpm_apply = (state_q == LPM_APPLY) || (state_q == LPM_APPLY_WAIT);
+  assign lpm_apply = (state_q == LPM_APPLY) || (state_q == LPM_APPLY_WAIT) ||
+      (state_q == LPM_APPLY_NEXT);
   assign reset_active = !rst_n;
 
-  // written route slots carry the open transaction's tag, settled slots no pending state
+  // written route slots carry the open transaction's tag, settled slots no pending state; a whole new
+  // bucket of a split holds committed routes, because only the next version can reach it
   always_comb begin
     for (int h = 0; h < L3_HALVES; h++) begin
       l3_cmd_write_ok[h]    = 1'b1;
@@ -69,6 +71,8 @@ module kc_upd_lpm_chk
       for (int s = 0; s < L3_SLOTS; s++) begin
         if (upd_tmem_l3_mnt_wmask[h][s]) begin
           if (!((upd_tmem_l3_mnt_wdata[h][s].state == ST_EMPTY) ||
+                ((upd_tmem_l3_mnt_wmask[h] == '1) &&
+                 (upd_tmem_l3_mnt_wdata[h][s].state == ST_VALID)) ||
                 (((upd_tmem_l3_mnt_wdata[h][s].state == ST_PEND_ADD) ||
                   (upd_tmem_l3_mnt_wdata[h][s].state == ST_PEND_DEL)) &&
                  (upd_tmem_l3_mnt_wdata[h][s].tag == ctrl_all_parity)))) begin

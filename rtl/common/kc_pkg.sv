@@ -242,6 +242,7 @@ package kc_pkg;
     logic [L2_BANKS-1:0]               row_valid;
     logic [L2_BANKS-1:0][L2_ROW_W-1:0] row;
     logic                              def_valid;
+    logic [LPM_KEY_LEN_W-1:0]          def_len;
     logic [NEXTHOP_W-1:0]              def_nexthop;
   } kc_lpm_l1_ver_t;
 
@@ -266,6 +267,7 @@ package kc_pkg;
     logic                     bkt_valid;
     logic [L3_BKT_W-1:0]      bkt;
     logic                     def_valid;
+    logic [LPM_KEY_LEN_W-1:0] def_len;
     logic [NEXTHOP_W-1:0]     def_nexthop;
   } kc_lpm_pivot_t;
 

@@ -73,121 +73,150 @@ module kc_upd_lpm
 
   localparam logic [LPM_KEY_LEN_W-1:0] VrfKeyLen = LPM_KEY_LEN_W'(VRF_W);
 
-  kc_upd_lpm_state_e                                     state_q;
-  kc_upd_lpm_state_e                                     state_d;
+  kc_upd_lpm_state_e                                         state_q;
+  kc_upd_lpm_state_e                                         state_d;
 
   // command
-  kc_upd_lpm_cmd_t                                       cmd_d;
-  kc_upd_lpm_cmd_t                                       cmd_q;
-  kc_lpm_full_key_t                                      cmd_key;
-  logic                                                  op_route_q;
-  logic                                                  op_split_q;
-  logic               [     L3_ROW_W-1:0]                split_target_q;
-  logic                                                  split_range_q;
-  logic                                                  len_ok;
-  logic                                                  parity;
-  kc_rcode_e                                             code_q;
-  logic                                                  change_q;
+  kc_upd_lpm_cmd_t                                           cmd_d;
+  kc_upd_lpm_cmd_t                                           cmd_q;
+  kc_lpm_full_key_t                                          cmd_key;
+  logic                                                      op_route_q;
+  logic                                                      op_split_q;
+  logic               [     L3_ROW_W-1:0]                    split_target_q;
+  logic                                                      split_range_q;
+  logic                                                      len_ok;
+  logic                                                      parity;
+  kc_rcode_e                                                 code_q;
+  logic                                                      change_q;
 
   // search results
-  logic                                                  search_valid;
-  logic                                                  search_found;
-  logic               [     L1_IDX_W-1:0]                search_idx;
-  kc_lpm_l1_entry_t                                      search_entry;
-  logic                                                  search_free_found;
-  logic               [     L1_IDX_W-1:0]                search_free_idx;
-  logic               [     L1_IDX_W-1:0]                entry_idx_q;
-  kc_lpm_l1_entry_t                                      entry_q;
-  logic                                                  l1_free_q;
-  logic               [     L1_IDX_W-1:0]                l1_free_idx_q;
+  logic                                                      search_valid;
+  logic                                                      search_found;
+  logic               [     L1_IDX_W-1:0]                    search_idx;
+  kc_lpm_l1_entry_t                                          search_entry;
+  logic                                                      search_free_found;
+  logic               [     L1_IDX_W-1:0]                    search_free_idx;
+  logic               [     L1_IDX_W-1:0]                    entry_idx_q;
+  kc_lpm_l1_entry_t                                          entry_q;
+  logic                                                      l1_free_q;
+  logic               [     L1_IDX_W-1:0]                    l1_free_idx_q;
   // the default of the version is the plan's concern
   /* verilator lint_off UNUSEDSIGNAL */
-  kc_lpm_l1_ver_t                                        version;
+  kc_lpm_l1_ver_t                                            version;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                  pivot_valid;
-  kc_upd_lpm_pivots_t                                    pivots;
-  logic                                                  bucket_valid;
-  kc_upd_lpm_bucket_t                                    bucket;
-  logic                                                  half_q;
+  logic                                                      pivot_valid;
+  kc_upd_lpm_pivots_t                                        pivots;
+  logic                                                      bucket_valid;
+  kc_upd_lpm_bucket_t                                        bucket;
+  logic                                                      half_q;
 
   // free maps
-  logic                                                  alloc_ready;
-  logic               [       L2_ROW_W:0]                alloc_l2_count    [ L2_BANKS];
-  logic               [     L2_BANKS-1:0]                alloc_l2_free;
-  logic               [     L2_ROW_W-1:0]                alloc_l2_row      [ L2_BANKS];
-  logic               [     L2_BANKS-1:0]                alloc_l2_private;
-  logic               [     L2_ROW_W-1:0]                probe_row         [ L2_BANKS];
-  logic                                                  alloc_l3_free;
-  logic               [     L3_BKT_W-1:0]                alloc_l3_bkt;
-  logic                                                  alloc_split_ok;
-  logic               [     L3_ROW_W-1:0]                split;
-  logic                                                  split_we;
+  logic                                                      alloc_ready;
+  logic               [       L2_ROW_W:0]                    alloc_l2_count       [ L2_BANKS];
+  logic               [     L2_BANKS-1:0]                    alloc_l2_free;
+  logic               [     L2_ROW_W-1:0]                    alloc_l2_row         [ L2_BANKS];
+  logic               [     L2_BANKS-1:0]                    alloc_l2_private;
+  logic               [     L2_ROW_W-1:0]                    probe_row            [ L2_BANKS];
+  logic                                                      alloc_l3_free;
+  logic               [     L3_BKT_W-1:0]                    alloc_l3_bkt;
+  logic                                                      alloc_l3_free_top;
+  logic               [     L3_BKT_W-1:0]                    alloc_l3_bkt_top;
+  logic                                                      alloc_l3_private;
+  logic                                                      alloc_split_ok;
+  logic               [     L3_ROW_W-1:0]                    split;
+  logic                                                      split_we;
 
   // ports
-  logic                                                  cmd_l2_issue      [ L2_BANKS];
-  logic                                                  cmd_l2_write;
-  logic               [     L2_ROW_W-1:0]                cmd_l2_row        [ L2_BANKS];
-  logic                                                  cmd_l3_issue      [L3_HALVES];
-  logic                                                  cmd_l3_write;
-  logic               [     L3_ROW_W-1:0]                cmd_l3_row;
-  logic                                                  cmd_vrf_issue;
-  logic                                                  cmd_vrf_write;
-  logic               [     L2_BANKS-1:0]                l2_idle;
+  logic                                                      cmd_l2_issue         [ L2_BANKS];
+  logic                                                      cmd_l2_write;
+  logic               [     L2_ROW_W-1:0]                    cmd_l2_row           [ L2_BANKS];
+  logic                                                      cmd_l3_issue         [L3_HALVES];
+  logic                                                      cmd_l3_write;
+  logic               [     L3_ROW_W-1:0]                    cmd_l3_row;
+  logic                                                      cmd_vrf_issue;
+  logic                                                      cmd_vrf_write;
+  logic               [     L2_BANKS-1:0]                    l2_idle;
   // l2 reads finish together and are waited for as a group
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               [     L2_BANKS-1:0]                l2_done;
+  logic               [     L2_BANKS-1:0]                    l2_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  kc_lpm_l2_row_t                                        l2_rdata          [ L2_BANKS];
-  logic               [     L2_BANKS-1:0][L2_PIVOTS-1:0] l2_rerr;
-  logic               [    L3_HALVES-1:0]                l3_idle;
-  logic                                                  l3_done           [L3_HALVES];
-  kc_lpm_l3_row_t                                        l3_rdata          [L3_HALVES];
-  logic               [     L3_SLOTS-1:0]                l3_rerr           [L3_HALVES];
-  logic               [    L3_HALVES-1:0][ L3_SLOTS-1:0] l3_rerr_packed;
-  logic                                                  vrf_idle;
-  logic                                                  vrf_done;
-  kc_lpm_vrf_row_t                                       vrf_rdata;
-  logic               [ VRF_FAMILIES-1:0]                vrf_rerr;
-  logic                                                  ports_idle;
+  kc_lpm_l2_row_t                                            l2_rdata             [ L2_BANKS];
+  logic               [     L2_BANKS-1:0][    L2_PIVOTS-1:0] l2_rerr;
+  logic               [    L3_HALVES-1:0]                    l3_idle;
+  logic                                                      l3_done              [L3_HALVES];
+  kc_lpm_l3_row_t                                            l3_rdata             [L3_HALVES];
+  logic               [     L3_SLOTS-1:0]                    l3_rerr              [L3_HALVES];
+  logic               [    L3_HALVES-1:0][     L3_SLOTS-1:0] l3_rerr_packed;
+  logic                                                      vrf_idle;
+  logic                                                      vrf_done;
+  kc_lpm_vrf_row_t                                           vrf_rdata;
+  logic               [ VRF_FAMILIES-1:0]                    vrf_rerr;
+  logic                                                      ports_idle;
 
   // settle lanes
-  logic                                                  settle_l3_issue   [L3_HALVES];
-  logic                                                  settle_l3_write   [L3_HALVES];
-  logic               [     L3_ROW_W-1:0]                settle_l3_row     [L3_HALVES];
-  logic               [     L3_SLOTS-1:0]                settle_l3_wmask   [L3_HALVES];
-  kc_lpm_l3_row_t                                        settle_l3_wdata   [L3_HALVES];
-  logic                                                  settle_vrf_issue;
-  logic                                                  settle_vrf_write;
-  logic               [        VRF_W-1:0]                settle_vrf_row;
-  logic               [ VRF_FAMILIES-1:0]                settle_vrf_wmask;
-  kc_lpm_vrf_row_t                                       settle_vrf_wdata;
+  logic                                                      settle_l3_issue      [L3_HALVES];
+  logic                                                      settle_l3_write      [L3_HALVES];
+  logic               [     L3_ROW_W-1:0]                    settle_l3_row        [L3_HALVES];
+  logic               [     L3_SLOTS-1:0]                    settle_l3_wmask      [L3_HALVES];
+  kc_lpm_l3_row_t                                            settle_l3_wdata      [L3_HALVES];
+  logic                                                      settle_vrf_issue;
+  logic                                                      settle_vrf_write;
+  logic               [        VRF_W-1:0]                    settle_vrf_row;
+  logic               [ VRF_FAMILIES-1:0]                    settle_vrf_wmask;
+  kc_lpm_vrf_row_t                                           settle_vrf_wdata;
 
   // plan
-  kc_upd_lpm_plan_e                                      plan_kind_q;
-  logic                                                  plan_fail;
-  kc_rcode_e                                             plan_code;
-  logic                                                  plan_log_busy;
-  logic                                                  plan_l1_we;
-  logic               [     L1_IDX_W-1:0]                plan_l1_idx;
-  kc_lpm_l1_entry_t                                      plan_l1_entry;
-  logic                                                  plan_l2_we;
-  logic               [L2_BANK_IDX_W-1:0]                plan_l2_bank;
-  logic               [     L2_ROW_W-1:0]                plan_l2_row;
-  kc_lpm_l2_row_t                                        plan_l2_data;
-  logic                                                  plan_l2_take;
-  logic                                                  plan_l2_release;
-  logic               [     L2_ROW_W-1:0]                plan_l2_old_row;
-  logic               [    L3_HALVES-1:0]                plan_l3_we;
-  logic               [     L3_ROW_W-1:0]                plan_l3_row;
-  logic               [     L3_SLOTS-1:0]                plan_l3_mask;
-  kc_lpm_l3_row_t                                        plan_l3_data      [L3_HALVES];
-  logic                                                  plan_l3_take;
-  logic                                                  plan_l3_release;
-  logic               [     L3_BKT_W-1:0]                plan_l3_bkt;
-  logic                                                  plan_vrf_we;
-  kc_lpm_vrf_row_t                                       plan_vrf_data;
-  logic               [ VRF_FAMILIES-1:0]                plan_vrf_mask;
-  logic                                                  apply_start;
+  kc_upd_lpm_plan_e                                          plan_kind_q;
+  logic                                                      plan_fail;
+  kc_rcode_e                                                 plan_code;
+  logic                                                      plan_busy;
+  logic                                                      plan_l3_next;
+  logic                                                      plan_l1_we;
+  logic               [     L1_IDX_W-1:0]                    plan_l1_idx;
+  kc_lpm_l1_entry_t                                          plan_l1_entry;
+  logic               [     L2_BANKS-1:0]                    plan_l2_we;
+  logic               [     L2_ROW_W-1:0]                    plan_l2_row          [ L2_BANKS];
+  kc_lpm_l2_row_t                                            plan_l2_data         [ L2_BANKS];
+  logic                                                      plan_l2_take;
+  logic               [L2_BANK_IDX_W-1:0]                    plan_l2_take_bank;
+  logic               [     L2_ROW_W-1:0]                    plan_l2_take_row;
+  logic                                                      plan_l2_release;
+  logic               [L2_BANK_IDX_W-1:0]                    plan_l2_release_bank;
+  logic               [     L2_ROW_W-1:0]                    plan_l2_release_row;
+  logic               [    L3_HALVES-1:0]                    plan_l3_we;
+  logic               [     L3_ROW_W-1:0]                    plan_l3_row;
+  logic               [     L3_SLOTS-1:0]                    plan_l3_mask;
+  kc_lpm_l3_row_t                                            plan_l3_data         [L3_HALVES];
+  logic                                                      plan_l3_take;
+  logic               [     L3_BKT_W-1:0]                    plan_l3_take_bkt;
+  logic                                                      plan_l3_release;
+  logic               [     L3_BKT_W-1:0]                    plan_l3_release_bkt;
+  logic                                                      plan_vrf_we;
+  kc_lpm_vrf_row_t                                           plan_vrf_data;
+  logic               [ VRF_FAMILIES-1:0]                    plan_vrf_mask;
+  logic                                                      apply_start;
+  logic                                                      apply_l3;
+
+  // split walk
+  logic                                                      split_start;
+  logic                                                      split_valid;
+  logic                                                      split_found;
+  logic               [LPM_KEY_LEN_W-1:0]                    split_len;
+  kc_lpm_full_key_t                                          split_key;
+  logic               [   SPLIT_KEYS-1:0]                    split_under;
+  logic               [   SPLIT_KEYS-1:0]                    split_live;
+  kc_lpm_full_key_t   [   SPLIT_KEYS-1:0]                    split_keys;
+  logic               [   SPLIT_KEYS-1:0][LPM_KEY_LEN_W-1:0] split_lens;
+  logic                                                      split_need;
+  logic               [   SPLIT_KEYS-1:0][    NEXTHOP_W-1:0] split_nexthops;
+
+  // bucket merge
+  kc_upd_lpm_anchor_t                                        anchor_c;
+  kc_upd_lpm_anchor_t                                        anchor_q;
+  logic                                                      merge_try;
+  logic                                                      merge_fit;
+  logic                                                      merge_block_q;
+  logic                                                      plan_retry;
 
   assign parity  = ctrl_all_parity;
   assign cmd_key = {cmd_q.vrf, cmd_q.addr};
@@ -257,11 +286,25 @@ module kc_upd_lpm
       end
       LPM_L3_READ: if (ports_idle) state_d = LPM_BUCKET_SEARCH;
       LPM_BUCKET_SEARCH: if (bucket_valid) state_d = LPM_BUCKET_PICK;
-      LPM_BUCKET_PICK: state_d = LPM_ALLOC_WAIT;
+      LPM_BUCKET_PICK: begin
+        if (merge_try) state_d = LPM_ANCHOR_READ;
+        else if (split_need) state_d = LPM_SPLIT_WALK;
+        else state_d = LPM_ALLOC_WAIT;
+      end
+      LPM_SPLIT_WALK: if (split_valid) state_d = LPM_ALLOC_WAIT;
+      LPM_ANCHOR_READ: if (ports_idle) state_d = LPM_ANCHOR_PICK;
+      LPM_ANCHOR_PICK: state_d = merge_fit ? LPM_ALLOC_WAIT : LPM_L3_READ;
       LPM_ALLOC_WAIT: if (alloc_ready) state_d = LPM_PLAN;
-      LPM_PLAN: state_d = plan_fail ? LPM_DONE : LPM_APPLY;
+      LPM_PLAN: begin
+        if (plan_retry) state_d = LPM_L3_READ;
+        else if (plan_fail) state_d = LPM_DONE;
+        else state_d = LPM_APPLY;
+      end
       LPM_APPLY: state_d = LPM_APPLY_WAIT;
-      LPM_APPLY_WAIT: if (ports_idle && !plan_log_busy) state_d = LPM_DONE;
+      LPM_APPLY_WAIT: begin
+        if (ports_idle && !plan_busy) state_d = plan_l3_next ? LPM_APPLY_NEXT : LPM_DONE;
+      end
+      LPM_APPLY_NEXT: state_d = LPM_APPLY_WAIT;
       LPM_DONE: state_d = LPM_IDLE;
       default: state_d = LPM_IDLE;
     endcase
@@ -318,9 +361,9 @@ module kc_upd_lpm
       cmd_l2_issue[b] = (state_q == LPM_L1_SEARCH) && search_valid && search_found &&
           search_version.row_valid[b];
       cmd_l2_row[b] = search_version.row[b];
-      if (apply_start && plan_l2_we && (plan_l2_bank == L2_BANK_IDX_W'(b))) begin
+      if (apply_start && plan_l2_we[b]) begin
         cmd_l2_issue[b] = 1'b1;
-        cmd_l2_row[b]   = plan_l2_row;
+        cmd_l2_row[b]   = plan_l2_row[b];
       end
     end
   end
@@ -357,16 +400,19 @@ module kc_upd_lpm
 
   always_comb begin
     for (int h = 0; h < L3_HALVES; h++) begin
-      cmd_l3_issue[h] = (state_q == LPM_PIVOT_PICK) && (state_d == LPM_L3_READ) &&
-          (cmd_q.ipv6 || (pivots.pivot.bkt[0] == 1'(h)));
-      if (apply_start && plan_l3_we[h]) begin
+      cmd_l3_issue[h] = (((state_q != LPM_L3_READ) && (state_d == LPM_L3_READ) &&
+                          (cmd_q.ipv6 || (pivots.pivot.bkt[0] == 1'(h)))) ||
+                         ((state_q == LPM_BUCKET_PICK) && (state_d == LPM_ANCHOR_READ) &&
+                          (cmd_q.ipv6 || (anchor_c.pivot.bkt[0] == 1'(h)))));
+      if (apply_l3 && plan_l3_we[h]) begin
         cmd_l3_issue[h] = 1'b1;
       end
     end
-    cmd_l3_row = apply_start ? plan_l3_row : pivots.pivot.bkt[L3_BKT_W-1:1];
+    cmd_l3_row = apply_l3 ? plan_l3_row : (state_q == LPM_BUCKET_PICK) ?
+        anchor_c.pivot.bkt[L3_BKT_W-1:1] : pivots.pivot.bkt[L3_BKT_W-1:1];
   end
 
-  assign cmd_l3_write = apply_start;
+  assign cmd_l3_write = apply_l3;
 
   // vrf default read
   assign cmd_vrf_issue = ((state_q == LPM_DECODE) && (state_d == LPM_VRF_READ)) ||
@@ -381,38 +427,129 @@ module kc_upd_lpm
   assign split_we = (state_q == LPM_SPLIT_WAIT) && alloc_ready && alloc_split_ok;
 
   kc_upd_lpm_alloc u_alloc (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .lpm_alloc_ipv6           (cmd_q.ipv6),
-      .lpm_alloc_l2_take        (apply_start && plan_l2_take),
-      .lpm_alloc_l2_take_bank   (plan_l2_bank),
-      .lpm_alloc_l2_take_row    (plan_l2_row),
-      .lpm_alloc_l2_release     (apply_start && plan_l2_release),
-      .lpm_alloc_l2_release_bank(plan_l2_bank),
-      .lpm_alloc_l2_release_row (plan_l2_old_row),
-      .lpm_alloc_l2_probe_row   (probe_row),
-      .lpm_alloc_l3_take        (apply_start && plan_l3_take),
-      .lpm_alloc_l3_take_bkt    (plan_l3_bkt),
-      .lpm_alloc_l3_take_ipv6   (cmd_q.ipv6),
-      .lpm_alloc_l3_release     (apply_start && plan_l3_release),
-      .lpm_alloc_l3_release_bkt (plan_l3_bkt),
+      .clk(clk),
+      .rst_n(rst_n),
+      .lpm_alloc_ipv6(cmd_q.ipv6),
+      .lpm_alloc_l2_take(plan_l2_take),
+      .lpm_alloc_l2_take_bank(plan_l2_take_bank),
+      .lpm_alloc_l2_take_row(plan_l2_take_row),
+      .lpm_alloc_l2_release(plan_l2_release),
+      .lpm_alloc_l2_release_bank(plan_l2_release_bank),
+      .lpm_alloc_l2_release_row(plan_l2_release_row),
+      .lpm_alloc_l2_probe_row(probe_row),
+      .lpm_alloc_l3_take(plan_l3_take),
+      .lpm_alloc_l3_take_bkt(plan_l3_take_bkt),
+      .lpm_alloc_l3_take_ipv6(cmd_q.ipv6),
+      .lpm_alloc_l3_release(plan_l3_release),
+      .lpm_alloc_l3_release_bkt(plan_l3_release_bkt),
       .lpm_alloc_l3_release_ipv6(cmd_q.ipv6),
-      .ctrl_all_txn_settle      (ctrl_all_txn_settle),
-      .ctrl_all_txn_abort       (ctrl_all_txn_abort),
-      .lpm_alloc_split_we       (split_we),
-      .lpm_alloc_split_target   (split_target_q),
-      .alloc_lpm_ready          (alloc_ready),
-      .alloc_lpm_l2_free        (alloc_l2_free),
-      .alloc_lpm_l2_row         (alloc_l2_row),
-      .alloc_lpm_l2_count       (alloc_l2_count),
-      .alloc_lpm_l2_private     (alloc_l2_private),
-      .alloc_lpm_l3_free        (alloc_l3_free),
-      .alloc_lpm_l3_bkt         (alloc_l3_bkt),
-      .alloc_lpm_split_ok       (alloc_split_ok),
-      .alloc_lpm_split          (split)
+      .lpm_alloc_l3_probe_bkt((plan_kind_q == PLAN_MERGE) ? anchor_q.pivot.bkt : pivots.pivot.bkt),
+      .ctrl_all_txn_settle(ctrl_all_txn_settle),
+      .ctrl_all_txn_abort(ctrl_all_txn_abort),
+      .lpm_alloc_split_we(split_we),
+      .lpm_alloc_split_target(split_target_q),
+      .alloc_lpm_ready(alloc_ready),
+      .alloc_lpm_l2_free(alloc_l2_free),
+      .alloc_lpm_l2_row(alloc_l2_row),
+      .alloc_lpm_l2_count(alloc_l2_count),
+      .alloc_lpm_l2_private(alloc_l2_private),
+      .alloc_lpm_l3_free(alloc_l3_free),
+      .alloc_lpm_l3_bkt(alloc_l3_bkt),
+      .alloc_lpm_l3_free_top(alloc_l3_free_top),
+      .alloc_lpm_l3_bkt_top(alloc_l3_bkt_top),
+      .alloc_lpm_l3_private(alloc_l3_private),
+      .alloc_lpm_split_ok(alloc_split_ok),
+      .alloc_lpm_split(split)
   );
 
   assign upd_all_lpm_split = split;
+
+  // a full bucket is split, or rewritten when it holds dead slots
+  assign split_need = cmd_q.insert && !bucket.err && !bucket.free &&
+      (!bucket.hit || (!bucket.hit_pending && (bucket.hit_nexthop != cmd_q.nexthop)));
+  assign split_start = (state_q == LPM_BUCKET_PICK) && split_need && !merge_try;
+
+  kc_upd_lpm_split u_split (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lpm_split_start    (state_q == LPM_BUCKET_PICK),
+      .lpm_split_add      (cmd_q.insert),
+      .lpm_split_walk     (split_need),
+      .lpm_split_cmd      (cmd_q),
+      .lpm_split_parity   (parity),
+      .lpm_split_l3_rows  (l3_rdata),
+      .lpm_split_half     (half_q),
+      .lpm_split_pivot_len(pivots.pivot.len),
+      .lpm_split_drop     (bucket.hit),
+      .lpm_split_drop_slot(bucket.hit_slot),
+      .split_lpm_valid    (split_valid),
+      .split_lpm_found    (split_found),
+      .split_lpm_len      (split_len),
+      .split_lpm_key      (split_key),
+      .split_lpm_under    (split_under),
+      .split_lpm_live     (split_live),
+      .split_lpm_keys     (split_keys),
+      .split_lpm_lens     (split_lens),
+      .split_lpm_nexthops (split_nexthops)
+  );
+
+  // anchor of the route's pivot, among the rows read for the command
+  always_comb begin
+    anchor_c = '0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      for (int p = 0; p < L2_PIVOTS; p++) begin
+        kc_lpm_pivot_t pivot;
+        pivot = l2_rdata[b][p];
+        if (version.row_valid[b] && pivot.valid && (pivot.len < pivots.pivot.len) &&
+            (((pivot.key ^ pivots.pivot.key) & key_mask(
+                pivot.len
+            )) == '0) && (!anchor_c.found || (pivot.len > anchor_c.pivot.len))) begin
+          anchor_c.found = 1'b1;
+          anchor_c.bank  = L2_BANK_IDX_W'(b);
+          anchor_c.slot  = L2_PIVOT_IDX_W'(p);
+          anchor_c.pivot = pivot;
+        end
+      end
+    end
+  end
+
+  // a delete that leaves routes in its bucket tries to merge them into the anchor's bucket
+  assign merge_try = (state_q == LPM_BUCKET_PICK) && !cmd_q.insert && bucket.hit && !bucket.last &&
+      !bucket.err && anchor_c.found && anchor_c.pivot.bkt_valid && !merge_block_q;
+
+  always_comb begin
+    logic [L3_SLOT_IDX_W+1:0] count;
+    logic err;
+    count = (L3_SLOT_IDX_W + 2)'($countones(split_live));
+    err   = cmd_q.ipv6 ? (|l3_rerr_packed) : (|l3_rerr_packed[anchor_q.pivot.bkt[0]]);
+    for (int s = 0; s < L3_SLOTS; s++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      kc_lpm_route_t route;
+      /* verilator lint_on UNUSEDSIGNAL */
+      route = cmd_q.ipv6 ? l3_rdata[0][s] : l3_rdata[anchor_q.pivot.bkt[0]][s];
+      if (entry_visible(route.state, route.tag, parity)) begin
+        count = count + 1'b1;
+      end
+    end
+    merge_fit = (count <= (L3_SLOT_IDX_W + 2)'(L3_SLOTS)) && !err;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_q      <= '0;
+      merge_block_q <= 1'b0;
+    end else begin
+      if (state_q == LPM_BUCKET_PICK) begin
+        anchor_q <= anchor_c;
+      end
+      if (state_q == LPM_DECODE) begin
+        merge_block_q <= 1'b0;
+      end else if ((state_d == LPM_L3_READ) &&
+                   ((state_q == LPM_ANCHOR_PICK) || (state_q == LPM_PLAN))) begin
+        merge_block_q <= 1'b1;
+      end
+    end
+  end
 
   // kind of change, fixed once the reads are done
   always_ff @(posedge clk or negedge rst_n) begin
@@ -424,60 +561,84 @@ module kc_upd_lpm
       plan_kind_q <= PLAN_TOP;
     end else if (state_q == LPM_PIVOT_PICK) begin
       plan_kind_q <= !pivots.hit ? PLAN_ROOT : (pivots.pivot.bkt_valid ? PLAN_SLOT : PLAN_BUCKET);
+    end else if (split_start) begin
+      plan_kind_q <= PLAN_SPLIT;
+    end else if ((state_q == LPM_ANCHOR_PICK) && merge_fit) begin
+      plan_kind_q <= PLAN_MERGE;
+    end else if ((state_q == LPM_ANCHOR_PICK) || ((state_q == LPM_PLAN) && plan_retry)) begin
+      plan_kind_q <= PLAN_SLOT;
     end
   end
 
   assign apply_start = (state_q == LPM_APPLY);
+  assign apply_l3 = apply_start || (state_q == LPM_APPLY_NEXT);
 
   kc_upd_lpm_plan u_plan (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .lpm_plan_state       (state_q),
-      .lpm_plan_kind        (plan_kind_q),
-      .lpm_plan_cmd         (cmd_q),
-      .lpm_plan_parity      (parity),
-      .ctrl_all_log_space   (ctrl_all_log_space),
-      .lpm_plan_entry       (entry_q),
-      .lpm_plan_entry_idx   (entry_idx_q),
-      .lpm_plan_l1_free     (l1_free_q),
-      .lpm_plan_l1_free_idx (l1_free_idx_q),
-      .walk_plan_pivots     (pivots),
-      .walk_plan_bucket     (bucket),
-      .port_plan_l2_rdata   (l2_rdata),
-      .port_plan_l3_rdata   (l3_rdata),
-      .port_plan_vrf_rdata  (vrf_rdata),
-      .port_plan_vrf_rerr   (vrf_rerr),
-      .alloc_plan_l2_free   (alloc_l2_free),
-      .alloc_plan_l2_row    (alloc_l2_row),
-      .alloc_plan_l2_count  (alloc_l2_count),
-      .alloc_plan_l2_private(alloc_l2_private),
-      .alloc_plan_l3_free   (alloc_l3_free),
-      .alloc_plan_l3_bkt    (alloc_l3_bkt),
-      .plan_lpm_code        (plan_code),
-      .plan_lpm_fail        (plan_fail),
-      .plan_lpm_log_busy    (plan_log_busy),
-      .plan_ctrl_log_valid  (lpm_ctrl_log_valid),
-      .plan_ctrl_log_row    (lpm_ctrl_log_row),
-      .plan_all_l1_we       (plan_l1_we),
-      .plan_all_l1_idx      (plan_l1_idx),
-      .plan_all_l1_entry    (plan_l1_entry),
-      .plan_all_l2_we       (plan_l2_we),
-      .plan_all_l2_bank     (plan_l2_bank),
-      .plan_all_l2_row      (plan_l2_row),
-      .plan_all_l2_data     (plan_l2_data),
-      .plan_all_l2_take     (plan_l2_take),
-      .plan_all_l2_release  (plan_l2_release),
-      .plan_all_l2_old_row  (plan_l2_old_row),
-      .plan_all_l3_we       (plan_l3_we),
-      .plan_all_l3_row      (plan_l3_row),
-      .plan_all_l3_mask     (plan_l3_mask),
-      .plan_all_l3_data     (plan_l3_data),
-      .plan_all_l3_take     (plan_l3_take),
-      .plan_all_l3_release  (plan_l3_release),
-      .plan_all_l3_bkt      (plan_l3_bkt),
-      .plan_all_vrf_we      (plan_vrf_we),
-      .plan_all_vrf_data    (plan_vrf_data),
-      .plan_all_vrf_mask    (plan_vrf_mask)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .lpm_plan_state          (state_q),
+      .lpm_plan_kind           (plan_kind_q),
+      .lpm_plan_cmd            (cmd_q),
+      .lpm_plan_parity         (parity),
+      .ctrl_all_log_space      (ctrl_all_log_space),
+      .lpm_plan_entry          (entry_q),
+      .lpm_plan_entry_idx      (entry_idx_q),
+      .lpm_plan_l1_free        (l1_free_q),
+      .lpm_plan_l1_free_idx    (l1_free_idx_q),
+      .walk_plan_pivots        (pivots),
+      .walk_plan_bucket        (bucket),
+      .split_plan_found        (split_found),
+      .split_plan_len          (split_len),
+      .split_plan_key          (split_key),
+      .split_plan_under        (split_under),
+      .split_plan_live         (split_live),
+      .split_plan_keys         (split_keys),
+      .split_plan_lens         (split_lens),
+      .split_plan_nexthops     (split_nexthops),
+      .lpm_plan_anchor         (anchor_q),
+      .port_plan_l2_rdata      (l2_rdata),
+      .port_plan_l3_rdata      (l3_rdata),
+      .port_plan_vrf_rdata     (vrf_rdata),
+      .port_plan_vrf_rerr      (vrf_rerr),
+      .alloc_plan_l2_free      (alloc_l2_free),
+      .alloc_plan_l2_row       (alloc_l2_row),
+      .alloc_plan_l2_count     (alloc_l2_count),
+      .alloc_plan_l2_private   (alloc_l2_private),
+      .alloc_plan_l3_free      (alloc_l3_free),
+      .alloc_plan_l3_bkt       (alloc_l3_bkt),
+      .alloc_plan_l3_free_top  (alloc_l3_free_top),
+      .alloc_plan_l3_bkt_top   (alloc_l3_bkt_top),
+      .alloc_plan_l3_private   (alloc_l3_private),
+      .plan_lpm_code           (plan_code),
+      .plan_lpm_fail           (plan_fail),
+      .plan_lpm_busy           (plan_busy),
+      .plan_lpm_retry          (plan_retry),
+      .plan_lpm_l3_next        (plan_l3_next),
+      .plan_ctrl_log_valid     (lpm_ctrl_log_valid),
+      .plan_ctrl_log_row       (lpm_ctrl_log_row),
+      .plan_all_l1_we          (plan_l1_we),
+      .plan_all_l1_idx         (plan_l1_idx),
+      .plan_all_l1_entry       (plan_l1_entry),
+      .plan_all_l2_we          (plan_l2_we),
+      .plan_all_l2_row         (plan_l2_row),
+      .plan_all_l2_data        (plan_l2_data),
+      .plan_all_l2_take        (plan_l2_take),
+      .plan_all_l2_take_bank   (plan_l2_take_bank),
+      .plan_all_l2_take_row    (plan_l2_take_row),
+      .plan_all_l2_release     (plan_l2_release),
+      .plan_all_l2_release_bank(plan_l2_release_bank),
+      .plan_all_l2_release_row (plan_l2_release_row),
+      .plan_all_l3_we          (plan_l3_we),
+      .plan_all_l3_row         (plan_l3_row),
+      .plan_all_l3_mask        (plan_l3_mask),
+      .plan_all_l3_data        (plan_l3_data),
+      .plan_all_l3_take        (plan_l3_take),
+      .plan_all_l3_take_bkt    (plan_l3_take_bkt),
+      .plan_all_l3_release     (plan_l3_release),
+      .plan_all_l3_release_bkt (plan_l3_release_bkt),
+      .plan_all_vrf_we         (plan_vrf_we),
+      .plan_all_vrf_data       (plan_vrf_data),
+      .plan_all_vrf_mask       (plan_vrf_mask)
   );
 
   // l1 write
@@ -542,7 +703,7 @@ module kc_upd_lpm
         .lpm_port_write     (cmd_l2_write),
         .lpm_port_row       (cmd_l2_row[b]),
         .lpm_port_wmask     ('1),
-        .lpm_port_wdata     (plan_l2_data),
+        .lpm_port_wdata     (plan_l2_data[b]),
         .port_lpm_idle      (l2_idle[b]),
         .port_lpm_done      (l2_done[b]),
         .port_lpm_rdata     (l2_rdata[b]),

@@ -20,6 +20,7 @@ module kc_upd_lpm_alloc
     input logic                lpm_alloc_l3_release,
     input logic [L3_BKT_W-1:0] lpm_alloc_l3_release_bkt,
     input logic                lpm_alloc_l3_release_ipv6,
+    input logic [L3_BKT_W-1:0] lpm_alloc_l3_probe_bkt,
 
     input logic ctrl_all_txn_settle,
     input logic ctrl_all_txn_abort,
@@ -29,11 +30,14 @@ module kc_upd_lpm_alloc
 
     output logic                alloc_lpm_ready,
     output logic [L2_BANKS-1:0] alloc_lpm_l2_free,
-    output logic [L2_ROW_W-1:0] alloc_lpm_l2_row    [L2_BANKS],
-    output logic [  L2_ROW_W:0] alloc_lpm_l2_count  [L2_BANKS],
+    output logic [L2_ROW_W-1:0] alloc_lpm_l2_row     [L2_BANKS],
+    output logic [  L2_ROW_W:0] alloc_lpm_l2_count   [L2_BANKS],
     output logic [L2_BANKS-1:0] alloc_lpm_l2_private,
     output logic                alloc_lpm_l3_free,
     output logic [L3_BKT_W-1:0] alloc_lpm_l3_bkt,
+    output logic                alloc_lpm_l3_free_top,
+    output logic [L3_BKT_W-1:0] alloc_lpm_l3_bkt_top,
+    output logic                alloc_lpm_l3_private,
     output logic                alloc_lpm_split_ok,
     output logic [L3_ROW_W-1:0] alloc_lpm_split
 );
@@ -93,6 +97,13 @@ module kc_upd_lpm_alloc
   logic                                         l3_pick_found_s4;
   logic    [      L3_BKT_W-1:0]                 l3_pick_bkt_s4;
   logic                                         l3_range_ok_s3;
+  logic    [L3_GROUP_IDX_W-1:0]                 l3_top_group_s2;
+  logic    [     L3_HALVES-1:0][L3_GROUP_W-1:0] l3_top_bits_s3;
+  logic    [L3_GROUP_IDX_W-1:0]                 l3_top_group_s3;
+  logic                                         l3_top_found_c3;
+  logic    [      L3_BKT_W-1:0]                 l3_top_bkt_c3;
+  logic                                         l3_top_found_s4;
+  logic    [      L3_BKT_W-1:0]                 l3_top_bkt_s4;
   logic                                         l3_range_ok_s4;
 
   logic    [      L3_ROW_W-1:0]                 range_lo;
@@ -233,7 +244,9 @@ module kc_upd_lpm_alloc
 
   assign alloc_lpm_ready = (stable_q == STABLE_W'(SETTLE_CYCLES));
 
-  // private rows of the open transaction
+  // private rows and buckets of the open transaction
+  assign alloc_lpm_l3_private = l3_taken_q[lpm_alloc_l3_probe_bkt[0]][lpm_alloc_l3_probe_bkt[L3_BKT_W-1:1]];
+
   for (genvar b = 0; b < L2_BANKS; b++) begin : g_l2_private
     assign alloc_lpm_l2_private[b] = l2_taken_q[b][lpm_alloc_l2_probe_row[b]];
   end
@@ -369,14 +382,21 @@ module kc_upd_lpm_alloc
     if (!rst_n) begin
       l3_group_found_s2 <= 1'b0;
       l3_group_s2       <= '0;
+      l3_top_group_s2   <= '0;
       l3_range_ok_s2    <= 1'b0;
     end else begin
       l3_group_found_s2 <= |l3_group_any_s1;
       l3_range_ok_s2    <= &l3_group_range_s1;
       l3_group_s2       <= '0;
+      l3_top_group_s2   <= '0;
       for (int g = L3_GROUPS - 1; g >= 0; g--) begin
         if (l3_group_any_s1[g]) begin
           l3_group_s2 <= L3_GROUP_IDX_W'(g);
+        end
+      end
+      for (int g = 0; g < L3_GROUPS; g++) begin
+        if (l3_group_any_s1[g]) begin
+          l3_top_group_s2 <= L3_GROUP_IDX_W'(g);
         end
       end
     end
@@ -389,12 +409,17 @@ module kc_upd_lpm_alloc
       l3_group_s3       <= '0;
       l3_range_ok_s3    <= 1'b0;
       l3_group_bits_s3  <= '0;
+      l3_top_group_s3   <= '0;
+      l3_top_bits_s3    <= '0;
     end else begin
       l3_group_found_s3   <= l3_group_found_s2;
       l3_group_s3         <= l3_group_s2;
       l3_range_ok_s3      <= l3_range_ok_s2;
       l3_group_bits_s3[0] <= l3_free_q[0][l3_group_s2*L3_GROUP_W+:L3_GROUP_W];
       l3_group_bits_s3[1] <= l3_free_q[1][l3_group_s2*L3_GROUP_W+:L3_GROUP_W];
+      l3_top_group_s3     <= l3_top_group_s2;
+      l3_top_bits_s3[0]   <= l3_free_q[0][l3_top_group_s2*L3_GROUP_W+:L3_GROUP_W];
+      l3_top_bits_s3[1]   <= l3_free_q[1][l3_top_group_s2*L3_GROUP_W+:L3_GROUP_W];
     end
   end
 
@@ -422,6 +447,45 @@ module kc_upd_lpm_alloc
       end
     end
   end
+
+  // a second bucket is picked from the top, highest row then half 1, so the two picks differ whenever two
+  // buckets are free
+  always_comb begin
+    logic group_below_split;
+    logic group_split;
+    group_below_split = (l3_top_group_s3 < split_q[L3_ROW_W-1:L3_BIT_IDX_W]);
+    group_split = (l3_top_group_s3 == split_q[L3_ROW_W-1:L3_BIT_IDX_W]);
+    l3_top_found_c3 = 1'b0;
+    l3_top_bkt_c3 = '0;
+    for (int k = 0; k < L3_GROUP_W; k++) begin
+      logic below;
+      below = group_below_split || (group_split && bit_below_split[k]);
+      if (l3_group_found_s3) begin
+        if (ipv6_q) begin
+          if (!below && l3_top_bits_s3[0][k] && l3_top_bits_s3[1][k]) begin
+            l3_top_found_c3 = 1'b1;
+            l3_top_bkt_c3   = {l3_top_group_s3, L3_BIT_IDX_W'(k), 1'b0};
+          end
+        end else if (below && (l3_top_bits_s3[0][k] || l3_top_bits_s3[1][k])) begin
+          l3_top_found_c3 = 1'b1;
+          l3_top_bkt_c3   = {l3_top_group_s3, L3_BIT_IDX_W'(k), l3_top_bits_s3[1][k]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l3_top_found_s4 <= 1'b0;
+      l3_top_bkt_s4   <= '0;
+    end else begin
+      l3_top_found_s4 <= l3_top_found_c3;
+      l3_top_bkt_s4   <= l3_top_bkt_c3;
+    end
+  end
+
+  assign alloc_lpm_l3_free_top = l3_top_found_s4;
+  assign alloc_lpm_l3_bkt_top  = l3_top_bkt_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,6 +7,7 @@ package kc_upd_lpm_pkg;
   localparam int L1_PIVOT_IDX_W = $clog2(L1_PIVOTS);
   localparam int PLAN_LOG_W = 2;
   localparam int L2_RESERVE = 8;
+  localparam int SPLIT_KEYS = L3_SLOTS + 1;
 
   typedef enum logic [4:0] {
     LPM_IDLE,
@@ -21,10 +22,14 @@ package kc_upd_lpm_pkg;
     LPM_L3_READ,
     LPM_BUCKET_SEARCH,
     LPM_BUCKET_PICK,
+    LPM_SPLIT_WALK,
+    LPM_ANCHOR_READ,
+    LPM_ANCHOR_PICK,
     LPM_ALLOC_WAIT,
     LPM_PLAN,
     LPM_APPLY,
     LPM_APPLY_WAIT,
+    LPM_APPLY_NEXT,
     LPM_DONE
   } kc_upd_lpm_state_e;
 
@@ -45,8 +50,18 @@ package kc_upd_lpm_pkg;
     PLAN_SLOT,
     PLAN_BUCKET,
     PLAN_ROOT,
-    PLAN_TOP
+    PLAN_TOP,
+    PLAN_SPLIT,
+    PLAN_MERGE
   } kc_upd_lpm_plan_e;
+
+  // anchor of a pivot: the longest shorter pivot of the entry that covers it
+  typedef struct packed {
+    logic                      found;
+    logic [L2_BANK_IDX_W-1:0]  bank;
+    logic [L2_PIVOT_IDX_W-1:0] slot;
+    kc_lpm_pivot_t             pivot;
+  } kc_upd_lpm_anchor_t;
 
   // outcome of the bucket compare
   typedef struct packed {

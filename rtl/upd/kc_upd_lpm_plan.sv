@@ -17,145 +17,169 @@ module kc_upd_lpm_plan
     input kc_upd_lpm_pivots_t                   walk_plan_pivots,
     input kc_upd_lpm_bucket_t                   walk_plan_bucket,
 
+    input logic                                                      split_plan_found,
+    input logic               [LPM_KEY_LEN_W-1:0]                    split_plan_len,
+    input kc_lpm_full_key_t                                          split_plan_key,
+    input logic               [   SPLIT_KEYS-1:0]                    split_plan_under,
+    input logic               [   SPLIT_KEYS-1:0]                    split_plan_live,
+    input kc_lpm_full_key_t   [   SPLIT_KEYS-1:0]                    split_plan_keys,
+    input logic               [   SPLIT_KEYS-1:0][LPM_KEY_LEN_W-1:0] split_plan_lens,
+    input logic               [   SPLIT_KEYS-1:0][    NEXTHOP_W-1:0] split_plan_nexthops,
+    input kc_upd_lpm_anchor_t                                        lpm_plan_anchor,
+
     input kc_lpm_l2_row_t                     port_plan_l2_rdata [ L2_BANKS],
     input kc_lpm_l3_row_t                     port_plan_l3_rdata [L3_HALVES],
     input kc_lpm_vrf_row_t                    port_plan_vrf_rdata,
     input logic            [VRF_FAMILIES-1:0] port_plan_vrf_rerr,
 
     input logic [L2_BANKS-1:0] alloc_plan_l2_free,
-    input logic [L2_ROW_W-1:0] alloc_plan_l2_row    [L2_BANKS],
-    input logic [  L2_ROW_W:0] alloc_plan_l2_count  [L2_BANKS],
+    input logic [L2_ROW_W-1:0] alloc_plan_l2_row     [L2_BANKS],
+    input logic [  L2_ROW_W:0] alloc_plan_l2_count   [L2_BANKS],
     input logic [L2_BANKS-1:0] alloc_plan_l2_private,
     input logic                alloc_plan_l3_free,
     input logic [L3_BKT_W-1:0] alloc_plan_l3_bkt,
+    input logic                alloc_plan_l3_free_top,
+    input logic [L3_BKT_W-1:0] alloc_plan_l3_bkt_top,
+    input logic                alloc_plan_l3_private,
 
     output kc_rcode_e   plan_lpm_code,
     output logic        plan_lpm_fail,
-    output logic        plan_lpm_log_busy,
+    output logic        plan_lpm_busy,
+    output logic        plan_lpm_retry,
+    output logic        plan_lpm_l3_next,
     output logic        plan_ctrl_log_valid,
     output kc_txn_row_t plan_ctrl_log_row,
 
     output logic                                 plan_all_l1_we,
     output logic             [     L1_IDX_W-1:0] plan_all_l1_idx,
     output kc_lpm_l1_entry_t                     plan_all_l1_entry,
-    output logic                                 plan_all_l2_we,
-    output logic             [L2_BANK_IDX_W-1:0] plan_all_l2_bank,
-    output logic             [     L2_ROW_W-1:0] plan_all_l2_row,
-    output kc_lpm_l2_row_t                       plan_all_l2_data,
+    output logic             [     L2_BANKS-1:0] plan_all_l2_we,
+    output logic             [     L2_ROW_W-1:0] plan_all_l2_row         [ L2_BANKS],
+    output kc_lpm_l2_row_t                       plan_all_l2_data        [ L2_BANKS],
     output logic                                 plan_all_l2_take,
+    output logic             [L2_BANK_IDX_W-1:0] plan_all_l2_take_bank,
+    output logic             [     L2_ROW_W-1:0] plan_all_l2_take_row,
     output logic                                 plan_all_l2_release,
-    output logic             [     L2_ROW_W-1:0] plan_all_l2_old_row,
+    output logic             [L2_BANK_IDX_W-1:0] plan_all_l2_release_bank,
+    output logic             [     L2_ROW_W-1:0] plan_all_l2_release_row,
     output logic             [    L3_HALVES-1:0] plan_all_l3_we,
     output logic             [     L3_ROW_W-1:0] plan_all_l3_row,
     output logic             [     L3_SLOTS-1:0] plan_all_l3_mask,
-    output kc_lpm_l3_row_t                       plan_all_l3_data   [L3_HALVES],
+    output kc_lpm_l3_row_t                       plan_all_l3_data        [L3_HALVES],
     output logic                                 plan_all_l3_take,
+    output logic             [     L3_BKT_W-1:0] plan_all_l3_take_bkt,
     output logic                                 plan_all_l3_release,
-    output logic             [     L3_BKT_W-1:0] plan_all_l3_bkt,
+    output logic             [     L3_BKT_W-1:0] plan_all_l3_release_bkt,
     output logic                                 plan_all_vrf_we,
     output kc_lpm_vrf_row_t                      plan_all_vrf_data,
     output logic             [ VRF_FAMILIES-1:0] plan_all_vrf_mask
 );
 
   localparam logic [LPM_KEY_LEN_W-1:0] VrfKeyLen = LPM_KEY_LEN_W'(VRF_W);
+  localparam int STEPS = L2_BANKS;
+  localparam int STEP_W = $clog2(STEPS + 1);
 
-  kc_upd_lpm_state_e                       state_q;
-  kc_upd_lpm_plan_e                        plan_kind_q;
-  // the key length was used by the walk
+  kc_upd_lpm_state_e state_q;
+  kc_upd_lpm_plan_e plan_kind_q;
+  kc_upd_lpm_cmd_t cmd_q;
+  logic parity;
+  kc_lpm_l1_entry_t entry_q;
+  kc_lpm_l1_ver_t version;
+  // the row counts were used by the walk
   /* verilator lint_off UNUSEDSIGNAL */
-  kc_upd_lpm_cmd_t                         cmd_q;
+  kc_upd_lpm_pivots_t pivots;
   /* verilator lint_on UNUSEDSIGNAL */
-  kc_lpm_full_key_t                        cmd_key;
-  logic                                    parity;
-  kc_lpm_l1_entry_t                        entry_q;
-  kc_lpm_l1_ver_t                          version;
-  /* verilator lint_off UNUSEDSIGNAL */
-  kc_upd_lpm_pivots_t                      pivots;
-  /* verilator lint_on UNUSEDSIGNAL */
-  kc_upd_lpm_bucket_t                      bucket;
-  kc_rcode_e                               plan_code;
-  logic                                    plan_fail;
-  logic               [        L2_ROW_W:0] alloc_l2_count   [ L2_BANKS];
-  logic               [      L2_BANKS-1:0] bank_room;
-  logic                                    grow_found;
-  logic               [ L2_BANK_IDX_W-1:0] grow_bank;
-  logic                                    slot_found;
-  logic               [ L2_BANK_IDX_W-1:0] slot_bank;
-  logic                                    empty_bucket;
-  logic                                    own_root;
-  logic                                    drop_row;
-  logic                                    entry_free;
-  logic                                    l2_change;
-  logic                                    l2_write;
-  logic                                    l2_release;
-  logic                                    ap_l3_release_q;
+  kc_upd_lpm_bucket_t bucket;
+  kc_rcode_e plan_code;
+  logic plan_fail;
+  logic empty_bucket;
+  logic own_root;
+  logic entry_free;
+  logic route_removed;
 
-  logic               [    PLAN_LOG_W-1:0] plan_log_rows;
-  logic                                    l2_bank_found;
-  logic               [ L2_BANK_IDX_W-1:0] l2_bank;
-  logic               [L2_PIVOT_IDX_W-1:0] l2_slot;
-  logic                                    l2_new_row;
-  logic                                    l2_copy;
-  logic                                    l2_need_row;
-  logic               [      L2_ROW_W-1:0] l2_target_row;
-  kc_lpm_l2_row_t                          l2_row_data;
-  kc_lpm_pivot_t                           new_pivot;
-  logic               [ LPM_KEY_LEN_W-1:0] root_len;
-  kc_lpm_l1_ver_t                          new_version;
-  kc_lpm_l1_entry_t                        new_entry;
-  logic                                    need_l1;
-  logic                                    need_l3;
-  logic                                    slot_write;
-  logic                                    slot_old_del;
-  logic               [ L3_SLOT_IDX_W-1:0] slot_new;
-  logic                                    slot_new_add;
-  kc_lpm_route_t                           route_hi;
-  kc_lpm_route_t                           route_lo;
-  kc_lpm_l3_row_t                          l3_write_data    [L3_HALVES];
-  logic               [      L3_SLOTS-1:0] l3_write_mask;
-  logic               [      L3_ROW_W-1:0] l3_write_row;
-  logic                                    l3_write_half;
-  logic                                    vrf_open_valid;
-  logic               [     NEXTHOP_W-1:0] vrf_open_nexthop;
-  kc_lpm_vrf_def_t                         vrf_old;
-  kc_lpm_vrf_def_t                         vrf_new;
-  logic                                    vrf_logged;
+  logic place;
+  logic place_found;
+
+  // entry image
+  logic [SPLIT_KEYS-1:0][NEXTHOP_W-1:0] split_nexthops;
+  kc_lpm_l2_row_t rows_new[L2_BANKS];
+  logic [L2_BANKS-1:0] drop;
+  logic [L2_BANKS-1:0] row_we;
+  logic [L2_BANKS-1:0] row_take;
+  logic [L2_BANKS-1:0] row_release;
+  logic [L2_BANKS-1:0] row_short;
+  logic [L2_ROW_W-1:0] row_target[L2_BANKS];
+  logic l1_change;
+  kc_lpm_l1_ver_t new_version;
+  kc_lpm_l1_entry_t new_entry;
+
+
+  // buckets
+  logic need_l1;
+  logic need_bucket;
+  logic bucket_short;
+  logic [L3_BKT_W-1:0] kept_bkt;
+  logic kept_copy;
+  // a merge is planned only for a found anchor
+  /* verilator lint_off UNUSEDSIGNAL */
+  kc_upd_lpm_anchor_t anchor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  kc_lpm_l3_row_t merge_data[L3_HALVES];
+  kc_lpm_l3_row_t split_data[2][L3_HALVES];
+  logic slot_write;
+  logic slot_old_del;
+  logic [L3_SLOT_IDX_W-1:0] slot_new;
+  logic slot_new_add;
+  kc_lpm_route_t route_hi;
+  kc_lpm_route_t route_lo;
+  kc_lpm_l3_row_t l3_write_data[L3_HALVES];
+  logic [L3_SLOTS-1:0] l3_write_mask;
+  logic [L3_ROW_W-1:0] l3_write_row;
+  logic l3_write_half;
+  logic [PLAN_LOG_W-1:0] plan_log_rows;
+  logic vrf_open_valid;
+  logic [NEXTHOP_W-1:0] vrf_open_nexthop;
+  kc_lpm_vrf_def_t vrf_old;
+  kc_lpm_vrf_def_t vrf_new;
+  logic vrf_logged;
+  logic accept;
 
   // apply registers
-  logic                                    ap_l1_we_q;
-  logic               [      L1_IDX_W-1:0] ap_l1_idx_q;
-  kc_lpm_l1_entry_t                        ap_l1_entry_q;
-  logic                                    ap_l2_we_q;
-  logic               [ L2_BANK_IDX_W-1:0] ap_l2_bank_q;
-  logic               [      L2_ROW_W-1:0] ap_l2_row_q;
-  kc_lpm_l2_row_t                          ap_l2_data_q;
-  logic                                    ap_l2_take_q;
-  logic                                    ap_l2_release_q;
-  logic               [      L2_ROW_W-1:0] ap_l2_old_row_q;
-  logic               [     L3_HALVES-1:0] ap_l3_we_q;
-  logic               [      L3_ROW_W-1:0] ap_l3_row_q;
-  logic               [      L3_SLOTS-1:0] ap_l3_mask_q;
-  kc_lpm_l3_row_t                          ap_l3_data_q     [L3_HALVES];
-  logic                                    ap_l3_take_q;
-  logic               [      L3_BKT_W-1:0] ap_l3_bkt_q;
-  logic                                    ap_vrf_we_q;
-  kc_lpm_vrf_row_t                         ap_vrf_data_q;
-  logic               [  VRF_FAMILIES-1:0] ap_vrf_mask_q;
-  logic               [    PLAN_LOG_W-1:0] ap_log_left_q;
-  kc_txn_row_t                             ap_log_row_q     [        2];
-  logic                                    ap_log_next_q;
-
+  logic ap_l1_we_q;
+  logic [L1_IDX_W-1:0] ap_l1_idx_q;
+  kc_lpm_l1_entry_t ap_l1_entry_q;
+  logic [L2_BANKS-1:0] ap_l2_we_q;
+  logic [L2_ROW_W-1:0] ap_l2_row_q[L2_BANKS];
+  kc_lpm_l2_row_t ap_l2_data_q[L2_BANKS];
+  logic [L2_BANKS-1:0] ap_l2_take_q;
+  logic [L2_BANKS-1:0] ap_l2_release_q;
+  logic [L2_ROW_W-1:0] ap_l2_old_row_q[L2_BANKS];
+  logic [L3_HALVES-1:0] ap_l3_we_q[2];
+  logic [L3_ROW_W-1:0] ap_l3_row_q[2];
+  logic [L3_SLOTS-1:0] ap_l3_mask_q[2];
+  kc_lpm_l3_row_t ap_l3_data_q[2][L3_HALVES];
+  logic ap_l3_next_q;
+  logic [1:0] ap_l3_take_q;
+  logic [L3_BKT_W-1:0] ap_l3_take_bkt_q[2];
+  logic [1:0] ap_l3_release_q;
+  logic [L3_BKT_W-1:0] ap_l3_release_bkt_q[2];
+  logic ap_vrf_we_q;
+  kc_lpm_vrf_row_t ap_vrf_data_q;
+  logic [VRF_FAMILIES-1:0] ap_vrf_mask_q;
+  logic [PLAN_LOG_W-1:0] ap_log_left_q;
+  kc_txn_row_t ap_log_row_q[2];
+  logic ap_log_next_q;
+  logic [STEP_W-1:0] ap_step_q;
 
   assign state_q = lpm_plan_state;
   assign plan_kind_q = lpm_plan_kind;
   assign cmd_q = lpm_plan_cmd;
-  assign cmd_key = {cmd_q.vrf, cmd_q.addr};
   assign parity = lpm_plan_parity;
   assign entry_q = lpm_plan_entry;
   assign version = l1_open_version(entry_q, parity);
   assign pivots = walk_plan_pivots;
   assign bucket = walk_plan_bucket;
-  assign alloc_l2_count = alloc_plan_l2_count;
+  assign anchor = lpm_plan_anchor;
 
   // new route slots
   always_comb begin
@@ -169,109 +193,79 @@ module kc_upd_lpm_plan
     route_lo.addr    = cmd_q.addr[L3_PART_W-1:0];
   end
 
-  // l2 change: the row that takes a new pivot, or the pivot that takes its first bucket
-  assign root_len = (entry_q.len < VrfKeyLen) ? VrfKeyLen : entry_q.len;
-
   // a delete that empties its bucket removes the pivot, or only the bucket of the entry's own root
   assign empty_bucket = (plan_kind_q == PLAN_SLOT) && !cmd_q.insert && bucket.hit && bucket.last;
   assign own_root = (pivots.pivot.len == entry_q.len) && (entry_q.len >= VrfKeyLen);
-  assign drop_row = empty_bucket && !own_root && (pivots.row_pivots[pivots.hit_bank] == 1);
   assign entry_free = empty_bucket && !own_root && (pivots.pivot_count == 1);
+  assign route_removed = ((plan_kind_q == PLAN_SLOT) || (plan_kind_q == PLAN_MERGE)) && !cmd_q.insert &&
+      bucket.hit;
 
+  // next hops of the captured bucket, an added route last
   always_comb begin
-    new_pivot = '0;
-    if ((plan_kind_q == PLAN_BUCKET) || (empty_bucket && own_root)) begin
-      new_pivot = pivots.pivot;
-    end else if (!empty_bucket) begin
-      new_pivot.valid = 1'b1;
-      new_pivot.len   = (plan_kind_q == PLAN_TOP) ? VrfKeyLen : root_len;
-      new_pivot.key   = cmd_key & key_mask(new_pivot.len);
-    end
-    new_pivot.bkt_valid = !empty_bucket;
-    new_pivot.bkt       = empty_bucket ? '0 : alloc_plan_l3_bkt;
+    split_nexthops = split_plan_nexthops;
   end
 
-  // new rows go to the bank with the most free rows, and inserts keep the reserve in every bank
-  always_comb begin
-    for (int b = 0; b < L2_BANKS; b++) begin
-      bank_room[b] = (alloc_l2_count[b] > (L2_ROW_W + 1)'(L2_RESERVE));
-    end
-  end
+  // the kept routes of a split stay in the pivot's bucket and merged routes go to the anchor's, rewritten in
+  // place when the open transaction took it
+  assign kept_copy = !alloc_plan_l3_private;
+  assign kept_bkt = !kept_copy ? ((plan_kind_q == PLAN_MERGE) ? anchor.pivot.bkt : pivots.pivot.bkt) :
+      (((plan_kind_q == PLAN_SPLIT) && split_plan_found) ? alloc_plan_l3_bkt_top : alloc_plan_l3_bkt);
 
-  always_comb begin
-    grow_found = 1'b0;
-    grow_bank  = '0;
-    for (int b = 0; b < L2_BANKS; b++) begin
-      if (!((plan_kind_q != PLAN_TOP) && version.row_valid[b]) && bank_room[b] &&
-          (!grow_found || (alloc_l2_count[b] > alloc_l2_count[grow_bank]))) begin
-        grow_found = 1'b1;
-        grow_bank  = L2_BANK_IDX_W'(b);
-      end
-    end
-  end
 
-  always_comb begin
-    slot_found = 1'b0;
-    slot_bank  = '0;
-    for (int b = L2_BANKS - 1; b >= 0; b--) begin
-      if (version.row_valid[b] && pivots.row_free[b]) begin
-        slot_found = 1'b1;
-        slot_bank  = L2_BANK_IDX_W'(b);
-      end
-    end
-  end
-
-  always_comb begin
-    l2_bank_found = 1'b0;
-    l2_bank       = pivots.hit_bank;
-    l2_slot       = pivots.hit_slot;
-    l2_new_row    = 1'b0;
-    unique case (plan_kind_q)
-      PLAN_TOP: begin
-        l2_bank_found = grow_found;
-        l2_bank       = grow_bank;
-        l2_slot       = '0;
-        l2_new_row    = 1'b1;
-      end
-      PLAN_ROOT: begin
-        if (slot_found) begin
-          l2_bank_found = alloc_plan_l2_private[slot_bank] || bank_room[slot_bank];
-          l2_bank       = slot_bank;
-          l2_slot       = pivots.free_slot[slot_bank];
-        end else begin
-          l2_bank_found = grow_found;
-          l2_bank       = grow_bank;
-          l2_slot       = '0;
-          l2_new_row    = 1'b1;
-        end
-      end
-      PLAN_BUCKET: begin
-        l2_bank_found = alloc_plan_l2_private[pivots.hit_bank] || bank_room[pivots.hit_bank];
-      end
-      default: begin
-        l2_bank_found = drop_row || alloc_plan_l2_private[pivots.hit_bank] ||
-            alloc_plan_l2_free[pivots.hit_bank];
-      end
-    endcase
-  end
-
-  // a row of a committed version is copied, a row of the open transaction is rewritten in place
-  assign l2_change = (plan_kind_q != PLAN_SLOT) || empty_bucket;
-  assign l2_copy = l2_change && !l2_new_row && !drop_row && !alloc_plan_l2_private[l2_bank];
-  assign l2_need_row = l2_new_row || l2_copy;
-  assign l2_target_row = l2_need_row ? alloc_plan_l2_row[l2_bank] : version.row[l2_bank];
-  assign l2_write = l2_change && !drop_row && !entry_free;
-  assign l2_release = l2_copy || drop_row;
-
-  always_comb begin
-    l2_row_data = l2_new_row ? '0 : port_plan_l2_rdata[l2_bank];
-    l2_row_data[l2_slot] = new_pivot;
-  end
+  // entry image and the rows it takes
+  kc_upd_lpm_image u_image (
+      .lpm_image_kind         (plan_kind_q),
+      .lpm_image_cmd          (cmd_q),
+      .lpm_image_parity       (parity),
+      .lpm_image_version      (version),
+      .lpm_image_empty_bucket (empty_bucket),
+      .lpm_image_own_root     (own_root),
+      .lpm_image_route_removed(route_removed),
+      .lpm_image_kept_bkt     (kept_bkt),
+      .lpm_image_anchor_bank  (anchor.bank),
+      .lpm_image_anchor_slot  (anchor.slot),
+      .walk_image_pivots      (pivots),
+      .split_image_found      (split_plan_found),
+      .split_image_len        (split_plan_len),
+      .split_image_key        (split_plan_key),
+      .split_image_live       (split_plan_live),
+      .split_image_keys       (split_plan_keys),
+      .split_image_lens       (split_plan_lens),
+      .split_image_nexthops   (split_nexthops),
+      .port_image_l2_rdata    (port_plan_l2_rdata),
+      .alloc_image_l2_free    (alloc_plan_l2_free),
+      .alloc_image_l2_row     (alloc_plan_l2_row),
+      .alloc_image_l2_count   (alloc_plan_l2_count),
+      .alloc_image_l2_private (alloc_plan_l2_private),
+      .alloc_image_l3_bkt     (alloc_plan_l3_bkt),
+      .image_lpm_place        (place),
+      .image_lpm_place_found  (place_found),
+      .image_lpm_rows         (rows_new),
+      .image_lpm_row_we       (row_we),
+      .image_lpm_row_take     (row_take),
+      .image_lpm_row_release  (row_release),
+      .image_lpm_row_short    (row_short),
+      .image_lpm_row_target   (row_target),
+      .image_lpm_drop         (drop)
+  );
 
   always_comb begin
     new_version = version;
-    new_version.row_valid[l2_bank] = !drop_row;
-    new_version.row[l2_bank] = drop_row ? '0 : l2_target_row;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      if (drop[b]) begin
+        new_version.row_valid[b] = 1'b0;
+        new_version.row[b] = '0;
+      end else if (row_we[b]) begin
+        new_version.row_valid[b] = 1'b1;
+        new_version.row[b] = row_target[b];
+      end
+    end
+    if (plan_kind_q == PLAN_TOP) begin
+      new_version.def_valid   = 1'b0;
+      new_version.def_len     = '0;
+      new_version.def_nexthop = '0;
+    end
+    l1_change = (plan_kind_q == PLAN_TOP) || entry_free || (|row_take) || (|drop);
     new_entry = entry_q;
     if (plan_kind_q == PLAN_TOP) begin
       new_entry       = '0;
@@ -295,7 +289,78 @@ module kc_upd_lpm_plan
     end
   end
 
-  // l3 change
+  // merged bucket: the live routes left by the delete, then the anchor's live routes
+  always_comb begin
+    int fill;
+    for (int h = 0; h < L3_HALVES; h++) begin
+      merge_data[h] = '0;
+    end
+    fill = 0;
+    for (int r = 0; r < L3_SLOTS; r++) begin
+      kc_lpm_route_t route;
+      route = '0;
+      if (split_plan_live[r] && (fill < L3_SLOTS)) begin
+        route.state = ST_VALID;
+        route.len = split_plan_lens[r] - VrfKeyLen;
+        route.nexthop = split_nexthops[r];
+        route.addr = split_plan_keys[r][LPM_ADDR_W-1-:L3_PART_W];
+        merge_data[cmd_q.ipv6?1'b0 : kept_bkt[0]][fill] = route;
+        route.addr = split_plan_keys[r][L3_PART_W-1:0];
+        if (cmd_q.ipv6) begin
+          merge_data[1][fill] = route;
+        end
+        fill++;
+      end
+    end
+    for (int r = 0; r < L3_SLOTS; r++) begin
+      kc_lpm_route_t hi;
+      kc_lpm_route_t lo;
+      hi = cmd_q.ipv6 ? port_plan_l3_rdata[0][r] : port_plan_l3_rdata[anchor.pivot.bkt[0]][r];
+      lo = port_plan_l3_rdata[1][r];
+      if (entry_visible(hi.state, hi.tag, parity) && (fill < L3_SLOTS)) begin
+        hi.state = ST_VALID;
+        hi.tag = 1'b0;
+        lo.state = ST_VALID;
+        lo.tag = 1'b0;
+        merge_data[cmd_q.ipv6?1'b0 : kept_bkt[0]][fill] = hi;
+        if (cmd_q.ipv6) begin
+          merge_data[1][fill] = lo;
+        end
+        fill++;
+      end
+    end
+  end
+
+  // split buckets, live routes packed from slot 0 as committed routes
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      for (int h = 0; h < L3_HALVES; h++) begin
+        split_data[k][h] = '0;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      int fill;
+      fill = 0;
+      for (int r = 0; r < SPLIT_KEYS; r++) begin
+        kc_lpm_route_t route;
+        route = '0;
+        if (split_plan_live[r] && (split_plan_under[r] == (k == 0)) && (fill < L3_SLOTS)) begin
+          route.state = ST_VALID;
+          route.len = split_plan_lens[r] - VrfKeyLen;
+          route.nexthop = split_nexthops[r];
+          route.addr = split_plan_keys[r][LPM_ADDR_W-1-:L3_PART_W];
+          split_data[k][cmd_q.ipv6?0 : (k==0?alloc_plan_l3_bkt[0] : kept_bkt[0])][fill] = route;
+          if (cmd_q.ipv6) begin
+            route.addr = split_plan_keys[r][L3_PART_W-1:0];
+            split_data[k][1][fill] = route;
+          end
+          fill++;
+        end
+      end
+    end
+  end
+
+  // slot change of a route command
   always_comb begin
     slot_write   = 1'b0;
     slot_old_del = 1'b0;
@@ -369,7 +434,12 @@ module kc_upd_lpm_plan
   // resources, log space and failure code, all before the first write
   always_comb begin
     need_l1 = (plan_kind_q == PLAN_TOP);
-    need_l3 = (plan_kind_q != PLAN_SLOT);
+    need_bucket = (plan_kind_q == PLAN_TOP) || (plan_kind_q == PLAN_ROOT) ||
+        ((plan_kind_q == PLAN_MERGE) && kept_copy) ||
+        (plan_kind_q == PLAN_BUCKET) || ((plan_kind_q == PLAN_SPLIT) && (split_plan_found || kept_copy));
+    bucket_short = need_bucket && (!alloc_plan_l3_free || ((plan_kind_q == PLAN_SPLIT) &&
+        split_plan_found && kept_copy && (!alloc_plan_l3_free_top ||
+        (alloc_plan_l3_bkt_top == alloc_plan_l3_bkt))));
     plan_log_rows = '0;
     plan_code = RC_OK;
     if (state_q == LPM_VRF_PLAN) begin
@@ -382,22 +452,21 @@ module kc_upd_lpm_plan
         plan_code = RC_NOT_FOUND;
       end
     end else begin
-      if ((plan_kind_q != PLAN_SLOT) || (slot_write && !bucket.logged)) begin
+      if (((plan_kind_q != PLAN_SLOT) && (plan_kind_q != PLAN_SPLIT) && (plan_kind_q != PLAN_MERGE)) ||
+          ((plan_kind_q == PLAN_SLOT) && slot_write && !bucket.logged)) begin
         plan_log_rows = cmd_q.ipv6 ? PLAN_LOG_W'(2) : PLAN_LOG_W'(1);
       end
-      if ((plan_kind_q == PLAN_SLOT) && bucket.err) begin
+      if (((plan_kind_q == PLAN_SLOT) || (plan_kind_q == PLAN_SPLIT)) && bucket.err) begin
         plan_code = RC_UNCORRECTABLE;
       end else if ((plan_kind_q == PLAN_SLOT) && !cmd_q.insert && !bucket.hit) begin
         plan_code = RC_NOT_FOUND;
-      end else if ((plan_kind_q == PLAN_SLOT) && slot_write && slot_new_add && !slot_old_del &&
-                   !bucket.hit_pending && !bucket.free) begin
+      end else if ((plan_kind_q == PLAN_SLOT) && slot_write && slot_new_add && !bucket.free &&
+                   (slot_old_del || !bucket.hit_pending)) begin
         plan_code = RC_TABLE_FULL;
-      end else if ((plan_kind_q == PLAN_SLOT) && slot_old_del && slot_new_add && !bucket.free) begin
+      end else if (cmd_q.insert && ((need_l1 && !lpm_plan_l1_free) || bucket_short ||
+                                    (place && !place_found) || (|row_short))) begin
         plan_code = RC_TABLE_FULL;
-      end else if ((need_l1 && !lpm_plan_l1_free) || (need_l3 && !alloc_plan_l3_free) ||
-                   ((plan_kind_q != PLAN_SLOT) && !l2_bank_found)) begin
-        plan_code = RC_TABLE_FULL;
-      end else if (empty_bucket && !l2_bank_found) begin
+      end else if (!cmd_q.insert && (|row_short)) begin
         plan_code = RC_TXN_TOO_LARGE;
       end
     end
@@ -406,56 +475,130 @@ module kc_upd_lpm_plan
     end
   end
 
-  assign plan_fail = (plan_code != RC_OK) || ((state_q == LPM_PLAN) && (plan_kind_q == PLAN_SLOT) &&
+  // a merge that finds no bucket or row, or would take a bank below the reserve, is dropped and the delete
+  // runs again without it
+  assign plan_lpm_retry = (state_q == LPM_PLAN) && (plan_kind_q == PLAN_MERGE) && (bucket_short || (|row_short));
+
+  assign plan_fail = (plan_code != RC_OK) || plan_lpm_retry || ((state_q == LPM_PLAN) && (plan_kind_q == PLAN_SLOT) &&
       !slot_write) || ((state_q == LPM_VRF_PLAN) && cmd_q.insert && vrf_open_valid &&
       (vrf_open_nexthop == cmd_q.nexthop));
+
+  assign accept = ((state_q == LPM_PLAN) || (state_q == LPM_VRF_PLAN)) && !plan_fail;
 
   // apply registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ap_l1_we_q      <= 1'b0;
-      ap_l2_we_q      <= 1'b0;
-      ap_l2_take_q    <= 1'b0;
-      ap_l2_release_q <= 1'b0;
-      ap_l3_release_q <= 1'b0;
-      ap_l3_we_q      <= '0;
-      ap_l3_take_q    <= 1'b0;
+      ap_l2_we_q      <= '0;
+      ap_l2_take_q    <= '0;
+      ap_l2_release_q <= '0;
+      ap_l3_we_q[0]   <= '0;
+      ap_l3_we_q[1]   <= '0;
+      ap_l3_next_q    <= 1'b0;
+      ap_l3_take_q    <= '0;
+      ap_l3_release_q <= '0;
       ap_vrf_we_q     <= 1'b0;
-    end else if (((state_q == LPM_PLAN) || (state_q == LPM_VRF_PLAN)) && !plan_fail) begin
-      ap_l1_we_q <= (state_q == LPM_PLAN) && l2_change && (need_l1 || l2_need_row || drop_row ||
-                                                           entry_free);
-      ap_l2_we_q <= (state_q == LPM_PLAN) && l2_write;
-      ap_l2_take_q <= (state_q == LPM_PLAN) && l2_write && l2_need_row;
-      ap_l2_release_q <= (state_q == LPM_PLAN) && l2_release;
-      ap_l3_release_q <= (state_q == LPM_PLAN) && empty_bucket;
-      ap_l3_we_q <= '0;
+    end else if (accept) begin
+      ap_l1_we_q      <= (state_q == LPM_PLAN) && l1_change;
+      ap_l2_we_q      <= (state_q == LPM_PLAN) ? row_we : '0;
+      ap_l2_take_q    <= (state_q == LPM_PLAN) ? row_take : '0;
+      ap_l2_release_q <= (state_q == LPM_PLAN) ? row_release : '0;
+      ap_l3_we_q[0]   <= '0;
+      ap_l3_we_q[1]   <= '0;
+      ap_l3_next_q    <= 1'b0;
+      ap_l3_take_q    <= '0;
+      ap_l3_release_q <= '0;
       if (state_q == LPM_PLAN) begin
-        ap_l3_we_q[l3_write_half] <= 1'b1;
-        if (cmd_q.ipv6) begin
-          ap_l3_we_q <= '1;
+        if (plan_kind_q == PLAN_SPLIT) begin
+          ap_l3_we_q[0] <= cmd_q.ipv6 ? '1 : (L3_HALVES'(1) << kept_bkt[0]);
+          ap_l3_we_q[1] <= !split_plan_found ? '0 : cmd_q.ipv6 ? '1 :
+              (L3_HALVES'(1) << alloc_plan_l3_bkt[0]);
+          ap_l3_next_q <= split_plan_found;
+          ap_l3_take_q <= {kept_copy, split_plan_found};
+          ap_l3_release_q <= {1'b0, kept_copy};
+        end else if (plan_kind_q == PLAN_MERGE) begin
+          ap_l3_we_q[0] <= cmd_q.ipv6 ? '1 : (L3_HALVES'(1) << kept_bkt[0]);
+          ap_l3_take_q <= {kept_copy, 1'b0};
+          ap_l3_release_q <= {kept_copy, 1'b1};
+        end else begin
+          ap_l3_we_q[0] <= cmd_q.ipv6 ? '1 : (L3_HALVES'(1) << l3_write_half);
+          ap_l3_take_q <= {1'b0, (plan_kind_q != PLAN_SLOT)};
+          ap_l3_release_q <= {1'b0, empty_bucket};
         end
       end
-      ap_l3_take_q <= (state_q == LPM_PLAN) && (plan_kind_q != PLAN_SLOT);
-      ap_vrf_we_q  <= (state_q == LPM_VRF_PLAN);
+      ap_vrf_we_q <= (state_q == LPM_VRF_PLAN);
+    end else if (state_q == LPM_APPLY_NEXT) begin
+      ap_l3_next_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (((state_q == LPM_PLAN) || (state_q == LPM_VRF_PLAN)) && !plan_fail) begin
-      ap_l1_idx_q <= (plan_kind_q == PLAN_TOP) ? lpm_plan_l1_free_idx : lpm_plan_entry_idx;
+    if (accept) begin
+      ap_l1_idx_q   <= (plan_kind_q == PLAN_TOP) ? lpm_plan_l1_free_idx : lpm_plan_entry_idx;
       ap_l1_entry_q <= new_entry;
-      ap_l2_bank_q <= l2_bank;
-      ap_l2_row_q <= l2_target_row;
-      ap_l2_old_row_q <= version.row[l2_bank];
-      ap_l2_data_q <= l2_row_data;
-      ap_l3_row_q <= l3_write_row;
-      ap_l3_mask_q <= l3_write_mask;
-      ap_l3_data_q <= l3_write_data;
-      ap_l3_bkt_q <= empty_bucket ? pivots.pivot.bkt : alloc_plan_l3_bkt;
+      for (int b = 0; b < L2_BANKS; b++) begin
+        ap_l2_row_q[b]     <= row_target[b];
+        ap_l2_old_row_q[b] <= version.row[b];
+        ap_l2_data_q[b]    <= rows_new[b];
+      end
+      ap_l3_mask_q[0] <= l3_write_mask;
+      ap_l3_row_q[0] <= l3_write_row;
+      ap_l3_data_q[0] <= l3_write_data;
+      ap_l3_mask_q[1] <= '1;
+      ap_l3_row_q[1] <= alloc_plan_l3_bkt[L3_BKT_W-1:1];
+      ap_l3_data_q[1] <= split_data[0];
+      ap_l3_take_bkt_q[0] <= alloc_plan_l3_bkt;
+      ap_l3_take_bkt_q[1] <= kept_bkt;
+      ap_l3_release_bkt_q[0] <= pivots.pivot.bkt;
+      ap_l3_release_bkt_q[1] <= anchor.pivot.bkt;
+      if (plan_kind_q == PLAN_SPLIT) begin
+        ap_l3_mask_q[0] <= '1;
+        ap_l3_row_q[0]  <= kept_bkt[L3_BKT_W-1:1];
+        ap_l3_data_q[0] <= split_data[1];
+      end
+      if (plan_kind_q == PLAN_MERGE) begin
+        ap_l3_mask_q[0] <= '1;
+        ap_l3_row_q[0]  <= kept_bkt[L3_BKT_W-1:1];
+        ap_l3_data_q[0] <= merge_data;
+      end
       ap_vrf_mask_q <= '0;
       ap_vrf_mask_q[cmd_q.ipv6] <= 1'b1;
       ap_vrf_data_q <= port_plan_vrf_rdata;
       ap_vrf_data_q[cmd_q.ipv6] <= vrf_new;
+    end
+  end
+
+  // free map updates, one bank per cycle from the apply on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_step_q <= '0;
+    end else if (accept) begin
+      ap_step_q <= STEP_W'(STEPS);
+    end else if (ap_step_q != '0) begin
+      ap_step_q <= ap_step_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic [L2_BANK_IDX_W-1:0] bank;
+    bank                     = L2_BANK_IDX_W'(STEPS - 32'(ap_step_q));
+    plan_all_l2_take         = (ap_step_q != '0) && ap_l2_take_q[bank];
+    plan_all_l2_take_bank    = bank;
+    plan_all_l2_take_row     = ap_l2_row_q[bank];
+    plan_all_l2_release      = (ap_step_q != '0) && ap_l2_release_q[bank];
+    plan_all_l2_release_bank = bank;
+    plan_all_l2_release_row  = ap_l2_old_row_q[bank];
+    plan_all_l3_take         = 1'b0;
+    plan_all_l3_take_bkt     = ap_l3_take_bkt_q[0];
+    plan_all_l3_release      = (ap_step_q == STEP_W'(STEPS)) && ap_l3_release_q[0];
+    plan_all_l3_release_bkt  = ap_l3_release_bkt_q[0];
+    if (ap_step_q == STEP_W'(STEPS)) begin
+      plan_all_l3_take = ap_l3_take_q[0];
+    end else if (ap_step_q == STEP_W'(STEPS - 1)) begin
+      plan_all_l3_take        = ap_l3_take_q[1];
+      plan_all_l3_take_bkt    = ap_l3_take_bkt_q[1];
+      plan_all_l3_release     = ap_l3_release_q[1];
+      plan_all_l3_release_bkt = ap_l3_release_bkt_q[1];
     end
   end
 
@@ -464,7 +607,7 @@ module kc_upd_lpm_plan
     if (!rst_n) begin
       ap_log_left_q <= '0;
       ap_log_next_q <= 1'b0;
-    end else if (((state_q == LPM_PLAN) || (state_q == LPM_VRF_PLAN)) && !plan_fail) begin
+    end else if (accept) begin
       ap_log_left_q <= plan_log_rows;
       ap_log_next_q <= 1'b0;
     end else if (((state_q == LPM_APPLY) || (state_q == LPM_APPLY_WAIT)) &&
@@ -475,7 +618,7 @@ module kc_upd_lpm_plan
   end
 
   always_ff @(posedge clk) begin
-    if (((state_q == LPM_PLAN) || (state_q == LPM_VRF_PLAN)) && !plan_fail) begin
+    if (accept) begin
       ap_log_row_q[0] <= '0;
       ap_log_row_q[1] <= '0;
       if (state_q == LPM_VRF_PLAN) begin
@@ -496,27 +639,20 @@ module kc_upd_lpm_plan
       (ap_log_left_q != '0);
   assign plan_ctrl_log_row = ap_log_row_q[ap_log_next_q];
 
-
   assign plan_lpm_code = plan_code;
   assign plan_lpm_fail = plan_fail;
-  assign plan_lpm_log_busy = (ap_log_left_q != '0);
+  assign plan_lpm_busy = (ap_log_left_q != '0) || (ap_step_q != '0);
+  assign plan_lpm_l3_next = ap_l3_next_q;
   assign plan_all_l1_we = ap_l1_we_q;
   assign plan_all_l1_idx = ap_l1_idx_q;
   assign plan_all_l1_entry = ap_l1_entry_q;
   assign plan_all_l2_we = ap_l2_we_q;
-  assign plan_all_l2_bank = ap_l2_bank_q;
   assign plan_all_l2_row = ap_l2_row_q;
   assign plan_all_l2_data = ap_l2_data_q;
-  assign plan_all_l2_take = ap_l2_take_q;
-  assign plan_all_l2_release = ap_l2_release_q;
-  assign plan_all_l2_old_row = ap_l2_old_row_q;
-  assign plan_all_l3_we = ap_l3_we_q;
-  assign plan_all_l3_row = ap_l3_row_q;
-  assign plan_all_l3_mask = ap_l3_mask_q;
-  assign plan_all_l3_data = ap_l3_data_q;
-  assign plan_all_l3_take = ap_l3_take_q;
-  assign plan_all_l3_release = ap_l3_release_q;
-  assign plan_all_l3_bkt = ap_l3_bkt_q;
+  assign plan_all_l3_we = (state_q == LPM_APPLY_NEXT) ? ap_l3_we_q[1] : ap_l3_we_q[0];
+  assign plan_all_l3_row = (state_q == LPM_APPLY_NEXT) ? ap_l3_row_q[1] : ap_l3_row_q[0];
+  assign plan_all_l3_mask = (state_q == LPM_APPLY_NEXT) ? ap_l3_mask_q[1] : ap_l3_mask_q[0];
+  assign plan_all_l3_data = (state_q == LPM_APPLY_NEXT) ? ap_l3_data_q[1] : ap_l3_data_q[0];
   assign plan_all_vrf_we = ap_vrf_we_q;
   assign plan_all_vrf_data = ap_vrf_data_q;
   assign plan_all_vrf_mask = ap_vrf_mask_q;

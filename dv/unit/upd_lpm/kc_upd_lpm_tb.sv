@@ -10,9 +10,19 @@ module kc_upd_lpm_tb;
   localparam int DRAIN_CYCLES = LOOKUP_LATENCY + 2;
   localparam int CMD_TIMEOUT = 4000;
   localparam int PIVOTS_PER_ENTRY = L2_BANKS * L2_PIVOTS;
+  localparam int V4_NOMINAL = 131072;
   localparam int INIT_ROW_W = $clog2(INIT_SWEEP_ROWS);
 
   typedef logic [83:0] rkey_t;
+  // pivot of the reference structure: family, key length and key
+  typedef logic [83:0] pkey_t;
+
+  typedef struct {
+    int bkt;
+    int occ;
+    int pend;
+    bit priv;
+  } tpiv_t;
 
   typedef struct {
     bit        ipv6;
@@ -148,19 +158,14 @@ module kc_upd_lpm_tb;
   bit [15:0] open_set[rkey_t];
   bit padd[rkey_t];
   route_t scan_list[$];
+  pkey_t scan_pivots[$];
   route_t pool[$];
-  int occ[int];
-  int pend[int];
   bit vrf_logged[int];
-  bit entry_c[2];
-  bit entry_o[2];
-  bit piv_c[int];
-  bit piv_o[int];
+  tpiv_t pv_o[pkey_t];
+  tpiv_t pv_c[pkey_t];
   bit row_used[2][L3_ROWS];
   int taken_rows[$];
   int released_rows[$];
-  int bkt_o[int];
-  int bkt_c[int];
   int split_model;
   kc_txn_row_t log_q[$];
   int cmd_log_rows;
@@ -172,7 +177,7 @@ module kc_upd_lpm_tb;
   bit trace;
   int unsigned fail_count;
   bit [11:0] poisoned_vrf;
-  bit poisoned[int];
+  bit poisoned[pkey_t];
   bit inj_seen;
   bit force_vrf_pad;
   int unsigned lookups_checked;
@@ -184,6 +189,10 @@ module kc_upd_lpm_tb;
   int unsigned l2_writes;
   int unsigned entries_freed;
   int unsigned aborts;
+  int unsigned splits;
+  int unsigned rewrites;
+  int unsigned merges;
+  int unsigned default_hits;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -381,10 +390,6 @@ module kc_upd_lpm_tb;
     return {ipv6, vrf, 7'(len), addr};
   endfunction
 
-  function automatic int bucket_id(input bit ipv6, input bit [11:0] vrf);
-    return {ipv6, vrf};
-  endfunction
-
   function automatic bit [63:0] prefix_mask(input int len);
     return (len == 0) ? 64'd0 : ~(64'hffff_ffff_ffff_ffff >> len);
   endfunction
@@ -413,6 +418,19 @@ module kc_upd_lpm_tb;
         result.hit = 1'b1;
         result.nexthop = scan_list[i].nexthop;
         result.source = (best == 0) ? LPM_SRC_VRF_DEFAULT : LPM_SRC_L3;
+      end
+    end
+    // a route shorter than the key's pivot is found as the pivot's default
+    if (best > 0) begin
+      pkey_t p;
+      int plen;
+      plen = 0;
+      foreach (scan_pivots[i]) begin
+        p = scan_pivots[i];
+        if (covers(p, ipv6, {vrf, addr}, LPM_KEY_W) && (pkey_len(p) > plen)) plen = pkey_len(p);
+      end
+      if (VRF_W + best < plen) begin
+        result.source = LPM_SRC_L2_DEFAULT;
       end
     end
     return result;
@@ -538,6 +556,9 @@ module kc_upd_lpm_tb;
       if (e.hit) begin
         lookups_hit++;
       end
+      if (e.hit && (e.source == LPM_SRC_L2_DEFAULT)) begin
+        default_hits++;
+      end
       if ((lpm_res.hit !== e.hit) || lpm_res.err ||
           (e.hit && ((lpm_res.nexthop !== e.nexthop) || (lpm_res.source !== e.source)))) begin
         fail_count++;
@@ -586,23 +607,26 @@ module kc_upd_lpm_tb;
     end
   end
 
-  // l3 bucket allocation as documented: lowest free row, half 0 first for ipv4
-  function automatic bit bucket_take(input bit ipv6, input int b);
-    for (int r = 0; r < L3_ROWS; r++) begin
+  // l3 bucket allocation as documented: lowest free row, half 0 first for ipv4; the second bucket of a split
+  // is taken from the top, highest row, half 1 first
+  function automatic bit bucket_take(input bit ipv6, input bit top, output int bkt);
+    for (int i = 0; i < L3_ROWS; i++) begin
+      int r;
+      r = top ? (L3_ROWS - 1 - i) : i;
       if (ipv6 && (r >= split_model) && !row_used[0][r] && !row_used[1][r]) begin
         row_used[0][r] = 1'b1;
         row_used[1][r] = 1'b1;
         taken_rows.push_back(2 * r);
         taken_rows.push_back(2 * r + 1);
-        bkt_o[b] = 2 * r;
+        bkt = 2 * r;
         return 1'b1;
       end
       if (!ipv6 && (r < split_model) && (!row_used[0][r] || !row_used[1][r])) begin
         int h;
-        h = row_used[0][r] ? 1 : 0;
+        h = top ? (row_used[1][r] ? 0 : 1) : (row_used[0][r] ? 1 : 0);
         row_used[h][r] = 1'b1;
         taken_rows.push_back(2 * r + h);
-        bkt_o[b] = 2 * r + h;
+        bkt = 2 * r + h;
         return 1'b1;
       end
     end
@@ -610,10 +634,10 @@ module kc_upd_lpm_tb;
   endfunction
 
   // an emptied bucket is free at once when this transaction took it, else after settle
-  function automatic void bucket_release(input bit ipv6, input int b);
+  function automatic void bucket_release(input bit ipv6, input int bkt);
     int parts[$];
-    parts.push_back(bkt_o[b]);
-    if (ipv6) parts.push_back(bkt_o[b] + 1);
+    parts.push_back(bkt);
+    if (ipv6) parts.push_back(bkt + 1);
     foreach (parts[p]) begin
       int found[$];
       found = taken_rows.find_first_index(x) with (x == parts[p]);
@@ -626,30 +650,238 @@ module kc_upd_lpm_tb;
     end
   endfunction
 
-  function automatic int vrf_routes(input bit ipv6, input bit [11:0] vrf);
+  function automatic int buckets_free(input bit ipv6);
     int n;
     n = 0;
-    foreach (open_set[k]) begin
-      if ((k[83] == ipv6) && (k[82:71] == vrf) && (k[70:64] != 0)) n++;
+    for (int r = 0; r < L3_ROWS; r++) begin
+      if (ipv6 && (r >= split_model) && !row_used[0][r] && !row_used[1][r]) n++;
+      if (!ipv6 && (r < split_model)) n += int'(!row_used[0][r]) + int'(!row_used[1][r]);
     end
     return n;
   endfunction
 
-  function automatic bit bucket_free(input bit ipv6);
-    for (int r = 0; r < L3_ROWS; r++) begin
-      if (ipv6 && (r >= split_model) && !row_used[0][r] && !row_used[1][r]) return 1'b1;
-      if (!ipv6 && (r < split_model) && (!row_used[0][r] || !row_used[1][r])) return 1'b1;
+  function automatic bit [75:0] key_mask76(input int klen);
+    return (klen == 0) ? 76'd0 : ~({76{1'b1}} >> klen);
+  endfunction
+
+  function automatic bit [75:0] rkey_full(input rkey_t k);
+    return {k[82:71], k[63:0]};
+  endfunction
+
+  function automatic int rkey_klen(input rkey_t k);
+    return VRF_W + int'(k[70:64]);
+  endfunction
+
+  function automatic int pkey_len(input pkey_t p);
+    return int'(p[82:76]);
+  endfunction
+
+  function automatic pkey_t make_pkey(input bit ipv6, input int klen, input bit [75:0] key);
+    return {ipv6, 7'(klen), key & key_mask76(klen)};
+  endfunction
+
+  function automatic bit covers(input pkey_t p, input bit ipv6, input bit [75:0] key,
+                                input int klen);
+    return (p[83] == ipv6) && (pkey_len(p) <= klen) &&
+        (((p[75:0] ^ key) & key_mask76(pkey_len(p))) == '0);
+  endfunction
+
+  // longest pivot covering a key in a pivot set
+  function automatic bit find_pivot(const ref tpiv_t set[pkey_t], input bit ipv6,
+                                    input bit [75:0] key, input int klen, output pkey_t best);
+    bit found;
+    found = 1'b0;
+    best  = '0;
+    foreach (set[p]) begin
+      if (covers(p, ipv6, key, klen) && (!found || (pkey_len(p) > pkey_len(best)))) begin
+        best  = p;
+        found = 1'b1;
+      end
     end
-    return 1'b0;
+    return found;
   endfunction
 
   function automatic int pivot_count(input bit ipv6);
     int n;
     n = 0;
-    foreach (piv_o[b]) begin
-      if (piv_o[b] && ((b >> VRF_W) == int'(ipv6))) n++;
+    foreach (pv_o[p]) begin
+      if (p[83] == ipv6) n++;
     end
     return n;
+  endfunction
+
+  // routes of the open set whose bucket is that of pivot p
+  function automatic void bucket_routes(input pkey_t p, output rkey_t list[$]);
+    list.delete();
+    foreach (open_set[k]) begin
+      pkey_t q;
+      if ((k[70:64] != 0) && find_pivot(
+              pv_o, k[83], rkey_full(k), rkey_klen(k), q
+          ) && (q == p)) begin
+        list.push_back(k);
+      end
+    end
+  endfunction
+
+  // heavy-path walk of the allocation policy over the keys of a full bucket
+  function automatic bit heavy_path(input bit [75:0] keys[$], input int lens[$],
+                                    input int start_len, input int max_len, output int best_len,
+                                    output bit [75:0] best_key);
+    int total;
+    int best_score;
+    int node_len;
+    bit [75:0] node_key;
+    bit found;
+    total = keys.size();
+    node_len = start_len;
+    node_key = keys[0] & key_mask76(start_len);
+    best_score = 1 << 30;
+    found = 1'b0;
+    best_len = 0;
+    best_key = '0;
+    while (node_len < max_len) begin
+      int c0;
+      int c1;
+      int c;
+      c0 = 0;
+      c1 = 0;
+      foreach (keys[r]) begin
+        if ((lens[r] > node_len) && (((keys[r] ^ node_key) & key_mask76(node_len)) == '0)) begin
+          if (keys[r][75-node_len]) c1++;
+          else c0++;
+        end
+      end
+      if (c0 + c1 == 0) break;
+      node_key[75-node_len] = (c1 > c0);
+      node_len++;
+      c = (c1 > c0) ? c1 : c0;
+      if ((c >= 1) && (c <= L3_SLOTS) && (total - c <= L3_SLOTS)) begin
+        int score;
+        score = (2 * c > total) ? (2 * c - total) : (total - 2 * c);
+        if (score < best_score) begin
+          best_score = score;
+          best_len = node_len;
+          best_key = node_key;
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // a full bucket: the live routes and the new one are split at the policy's node, or rewritten when
+  // they fit; returns the code
+  function automatic kc_rcode_e predict_split(input rkey_t k, input pkey_t p);
+    rkey_t list[$];
+    bit [75:0] keys[$];
+    int lens[$];
+    int total;
+    int node_len;
+    bit [75:0] node_key;
+    bit found;
+    bit ipv6;
+    int a_bkt;
+    int b_bkt;
+    pkey_t n;
+    ipv6 = k[83];
+    bucket_routes(p, list);
+    list = list.find(x) with (x != k);
+    list.push_back(k);
+    foreach (list[i]) begin
+      keys.push_back(rkey_full(list[i]));
+      lens.push_back(rkey_klen(list[i]));
+    end
+    total = list.size();
+    found = (total > L3_SLOTS) && heavy_path(
+        keys, lens, pkey_len(p), ipv6 ? LPM_V6_KEY_LEN : LPM_V4_KEY_LEN, node_len, node_key);
+    if (total > L3_SLOTS && !found) begin
+      return RC_TABLE_FULL;
+    end
+    if (found && (pivot_count(ipv6) >= PIVOTS_PER_ENTRY)) return RC_TABLE_FULL;
+    if (buckets_free(ipv6) < int'(found) + int'(!pv_o[p].priv)) return RC_TABLE_FULL;
+    if (found) begin
+      void'(bucket_take(ipv6, 1'b0, a_bkt));
+      n = make_pkey(ipv6, node_len, node_key);
+    end
+    if (!pv_o[p].priv) begin
+      void'(bucket_take(ipv6, found, b_bkt));
+      bucket_release(ipv6, pv_o[p].bkt);
+      pv_o[p].bkt = b_bkt;
+    end
+    pv_o[p].occ  = total;
+    pv_o[p].pend = 0;
+    pv_o[p].priv = 1'b1;
+    if (found) begin
+      int moved;
+      moved = 0;
+      foreach (list[i]) begin
+        if (covers(n, ipv6, keys[i], lens[i])) moved++;
+      end
+      pv_o[n] = '{bkt: a_bkt, occ: moved, pend: 0, priv: 1'b1};
+      pv_o[p].occ = total - moved;
+      splits++;
+    end else begin
+      rewrites++;
+    end
+    foreach (list[i]) begin
+      padd[list[i]] = 1'b0;
+    end
+    return RC_OK;
+  endfunction
+
+  // a delete that leaves routes in its bucket merges them into the anchor's bucket when both fit in one
+  function automatic bit predict_merge(input rkey_t k, input pkey_t p);
+    rkey_t rest[$];
+    rkey_t above[$];
+    pkey_t a;
+    bit found;
+    bit ipv6;
+    int bkt;
+    ipv6 = k[83];
+    bucket_routes(p, rest);
+    rest = rest.find(x) with (x != k);
+    if (rest.size() == 0) return 1'b0;
+    found = 1'b0;
+    a = '0;
+    foreach (pv_o[q]) begin
+      if ((pkey_len(
+              q
+          ) < pkey_len(
+              p
+          )) && covers(
+              q, ipv6, p[75:0], pkey_len(p)
+          ) && (!found || (pkey_len(
+              q
+          ) > pkey_len(
+              a
+          )))) begin
+        a = q;
+        found = 1'b1;
+      end
+    end
+    if (!found || poisoned.exists(a)) return 1'b0;
+    bucket_routes(a, above);
+    if ((rest.size() + above.size() > L3_SLOTS) || (!pv_o[a].priv && (buckets_free(
+            ipv6
+        ) == 0))) begin
+      return 1'b0;
+    end
+    if (!pv_o[a].priv) begin
+      void'(bucket_take(ipv6, 1'b0, bkt));
+      bucket_release(ipv6, pv_o[a].bkt);
+      pv_o[a].bkt = bkt;
+    end
+    bucket_release(ipv6, pv_o[p].bkt);
+    pv_o.delete(p);
+    open_set.delete(k);
+    padd.delete(k);
+    foreach (rest[i]) padd[rest[i]] = 1'b0;
+    foreach (above[i]) padd[above[i]] = 1'b0;
+    pv_o[a].occ  = rest.size() + above.size();
+    pv_o[a].pend = 0;
+    pv_o[a].priv = 1'b1;
+    merges++;
+    return 1'b1;
   endfunction
 
   // expected code of a route command, and the model update when it applies
@@ -657,28 +889,21 @@ module kc_upd_lpm_tb;
                                   input int len, input bit [63:0] addr, input bit [15:0] nh,
                                   input int log_space, output kc_rcode_e code, output bit change);
     rkey_t k;
-    int b;
+    pkey_t p;
+    bit has_pivot;
     bit vis;
     int log_need;
     k = route_key(ipv6, vrf, len, addr);
-    b = bucket_id(ipv6, vrf);
     vis = open_set.exists(k);
     code = RC_OK;
     change = 1'b0;
     log_need = 0;
-    if (!occ.exists(b)) occ[b] = 0;
-    if ((len != 0) && (len <= len_max(
-            ipv6
-        )) && entry_o[ipv6] && piv_o.exists(
-            b
-        ) && piv_o[b] && poisoned.exists(
-            b
-        )) begin
+    has_pivot = (len != 0) && (len <= len_max(ipv6)) &&
+        find_pivot(pv_o, ipv6, rkey_full(k), rkey_klen(k), p);
+    if (has_pivot && poisoned.exists(p)) begin
       code = RC_UNCORRECTABLE;
       return;
     end
-    if (!pend.exists(b)) pend[b] = 0;
-    if (!piv_o.exists(b)) piv_o[b] = 1'b0;
     if (len > len_max(ipv6)) begin
       code = RC_UNSUPPORTED_MASK;
       return;
@@ -701,29 +926,34 @@ module kc_upd_lpm_tb;
       return;
     end
     if (!insert) begin
+      rkey_t rest[$];
       if (!vis) begin
         code = RC_NOT_FOUND;
         return;
       end
+      if (predict_merge(k, p)) begin
+        change = 1'b1;
+        return;
+      end
       if (padd.exists(k) && padd[k]) begin
         padd[k] = 1'b0;
-        occ[b]--;
-        pend[b]--;
+        pv_o[p].occ--;
+        pv_o[p].pend--;
       end else begin
-        log_need = (pend[b] > 0) ? 0 : (ipv6 ? 2 : 1);
+        log_need = (pv_o[p].pend > 0) ? 0 : (ipv6 ? 2 : 1);
         if (log_need > log_space) begin
           code = RC_TXN_TOO_LARGE;
           return;
         end
-        pend[b]++;
+        pv_o[p].pend++;
       end
       open_set.delete(k);
-      if (vrf_routes(ipv6, vrf) == 0) begin
-        bucket_release(ipv6, b);
-        piv_o[b] = 1'b0;
+      bucket_routes(p, rest);
+      if (rest.size() == 0) begin
+        bucket_release(ipv6, pv_o[p].bkt);
+        pv_o.delete(p);
         pivots_removed++;
         if (pivot_count(ipv6) == 0) begin
-          entry_o[ipv6] = 1'b0;
           entries_freed++;
         end
       end
@@ -731,8 +961,9 @@ module kc_upd_lpm_tb;
       return;
     end
     if (vis && (open_set[k] == nh)) return;
-    if (!entry_o[ipv6] || !piv_o[b]) begin
-      if ((entry_o[ipv6] && (pivot_count(ipv6) >= PIVOTS_PER_ENTRY)) || !bucket_free(ipv6)) begin
+    if (!has_pivot) begin
+      int bkt;
+      if ((pivot_count(ipv6) >= PIVOTS_PER_ENTRY) || (buckets_free(ipv6) == 0)) begin
         code = RC_TABLE_FULL;
         return;
       end
@@ -741,11 +972,8 @@ module kc_upd_lpm_tb;
         code = RC_TXN_TOO_LARGE;
         return;
       end
-      void'(bucket_take(ipv6, b));
-      entry_o[ipv6] = 1'b1;
-      piv_o[b] = 1'b1;
-      occ[b] = 1;
-      pend[b] = 1;
+      void'(bucket_take(ipv6, 1'b0, bkt));
+      pv_o[make_pkey(ipv6, VRF_W, rkey_full(k))] = '{bkt: bkt, occ: 1, pend: 1, priv: 1'b1};
       padd[k] = 1'b1;
       open_set[k] = nh;
       change = 1'b1;
@@ -756,17 +984,20 @@ module kc_upd_lpm_tb;
       change = 1'b1;
       return;
     end
-    if (occ[b] >= L3_SLOTS) begin
-      code = RC_TABLE_FULL;
+    if (pv_o[p].occ >= L3_SLOTS) begin
+      code = predict_split(k, p);
+      if (code != RC_OK) return;
+      open_set[k] = nh;
+      change = 1'b1;
       return;
     end
-    log_need = (pend[b] > 0) ? 0 : (ipv6 ? 2 : 1);
+    log_need = (pv_o[p].pend > 0) ? 0 : (ipv6 ? 2 : 1);
     if (log_need > log_space) begin
       code = RC_TXN_TOO_LARGE;
       return;
     end
-    pend[b] += vis ? 2 : 1;
-    occ[b]++;
+    pv_o[p].pend += vis ? 2 : 1;
+    pv_o[p].occ++;
     padd[k] = 1'b1;
     open_set[k] = nh;
     change = 1'b1;
@@ -774,18 +1005,19 @@ module kc_upd_lpm_tb;
 
   // occupancy after the transaction ends
   function automatic void recount();
-    occ.delete();
-    pend.delete();
     padd.delete();
     vrf_logged.delete();
     taken_rows.delete();
     released_rows.delete();
+    foreach (pv_o[p]) begin
+      pv_o[p].occ  = 0;
+      pv_o[p].pend = 0;
+      pv_o[p].priv = 1'b0;
+    end
     foreach (open_set[k]) begin
-      if (k[70:64] != 0) begin
-        int b;
-        b = bucket_id(k[83], k[82:71]);
-        if (!occ.exists(b)) occ[b] = 0;
-        occ[b]++;
+      pkey_t p;
+      if ((k[70:64] != 0) && find_pivot(pv_o, k[83], rkey_full(k), rkey_klen(k), p)) begin
+        pv_o[p].occ++;
       end
     end
   endfunction
@@ -919,6 +1151,26 @@ module kc_upd_lpm_tb;
     log_q.delete();
   endtask
 
+  // the engine's free maps against the model after the transaction ends, and every l2 row free without pivots
+  task automatic check_maps();
+    int wrong;
+    wrong = 0;
+    @(negedge clk);
+    for (int h = 0; h < L3_HALVES; h++) begin
+      for (int r = 0; r < L3_ROWS; r++) begin
+        if (u_dut.u_alloc.l3_free_q[h][r] == row_used[h][r]) wrong++;
+      end
+    end
+    if (wrong != 0) begin
+      fail_count++;
+      $display("FAIL %0d l3 buckets differ from the model's free map", wrong);
+    end
+    if ((pv_o.size() == 0) && (u_dut.u_alloc.l2_free_q != '1)) begin
+      fail_count++;
+      $display("FAIL l2 rows held with no pivot left");
+    end
+  endtask
+
   // commit flips the lookup parity, then settle after a drain
   task automatic commit();
     if (!txn_dirty) begin
@@ -929,9 +1181,9 @@ module kc_upd_lpm_tb;
     epoch = epoch + 1'b1;
     ctrl_all_parity = ~epoch[0];
     committed = open_set;
-    entry_c = entry_o;
-    piv_c = piv_o;
-    bkt_c = bkt_o;
+    pv_c = pv_o;
+    scan_pivots.delete();
+    foreach (pv_c[p]) scan_pivots.push_back(p);
     rebuild_scan();
     wait_cycles(DRAIN_CYCLES);
     ctrl_all_txn_settle = 1'b1;
@@ -942,6 +1194,7 @@ module kc_upd_lpm_tb;
       row_used[released_rows[i]%2][released_rows[i]/2] = 1'b0;
     end
     recount();
+    check_maps();
     txn_dirty = 1'b0;
     commits++;
   endtask
@@ -953,13 +1206,12 @@ module kc_upd_lpm_tb;
     ctrl_all_txn_abort = 1'b0;
     walk_log(1'b1);
     open_set = committed;
-    entry_o = entry_c;
-    piv_o = piv_c;
-    bkt_o = bkt_c;
+    pv_o = pv_c;
     foreach (taken_rows[i]) begin
       row_used[taken_rows[i]%2][taken_rows[i]/2] = 1'b0;
     end
     recount();
+    check_maps();
     txn_dirty = 1'b0;
     aborts++;
   endtask
@@ -1057,6 +1309,172 @@ module kc_upd_lpm_tb;
     end
     commit();
     wait_cycles(100);
+    for (int v = 0; v < PIVOTS_PER_ENTRY + 4; v++) begin
+      route(0, 0, 12'(100 + v), 24, 64'h0a0a_0a00_0000_0000, 16'h0);
+      route(0, 0, 12'(100 + v), 28, 64'h0a0a_0a10_0000_0000, 16'h0);
+      if ((v % 8) == 7) commit();
+    end
+    commit();
+    wait_cycles(100);
+  endtask
+
+  // many nested routes in one vrf of each family: bucket splits, pivot defaults, growth by rows, and every
+  // bucket, pivot and row given back when the routes go
+  task automatic case_bucket_split(input bit ipv6, input int count);
+    rkey_t keys[$];
+    bit [11:0] vrf;
+    bit [63:0] base;
+    vrf  = ipv6 ? 12'd31 : 12'd30;
+    base = ipv6 ? 64'h2001_0db8_0000_0000 : 64'h0a00_0000_0000_0000;
+    for (int i = 0; i < count; i++) begin
+      int len;
+      bit [63:0] addr;
+      len = ipv6 ? ($urandom_range(3) == 0 ? $urandom_range(47) + 17 : 48) :
+          ($urandom_range(3) == 0 ? $urandom_range(23) + 9 : 24);
+      addr = base ^ ({$urandom, $urandom} >> ($urandom_range(6) + 12));
+      if (!ipv6) addr[31:0] = '0;
+      route(1, ipv6, vrf, len, addr, 16'($urandom));
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+    wait_cycles(100);
+    foreach (open_set[k]) begin
+      if ((k[83] == ipv6) && (k[82:71] == vrf)) keys.push_back(k);
+    end
+    keys.shuffle();
+    foreach (keys[i]) begin
+      if ((i % 5) == 0) route(1, ipv6, vrf, keys[i][70:64], keys[i][63:0], 16'($urandom));
+    end
+    commit();
+    foreach (keys[i]) begin
+      route(0, ipv6, vrf, keys[i][70:64], keys[i][63:0], 16'h0);
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+    wait_cycles(100);
+  endtask
+
+  // splitmix64 and the length table of the allocation model's ipv4 mix set
+  longint unsigned fill_state;
+
+  function automatic longint unsigned fill_next();
+    longint unsigned z;
+    fill_state = fill_state + 64'h9e37_79b9_7f4a_7c15;
+    z = fill_state;
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic int fill_length();
+    int lens[25] = '{
+        8,
+        9,
+        10,
+        11,
+        12,
+        13,
+        14,
+        15,
+        16,
+        17,
+        18,
+        19,
+        20,
+        21,
+        22,
+        23,
+        24,
+        25,
+        26,
+        27,
+        28,
+        29,
+        30,
+        31,
+        32
+    };
+    int weights[25] = '{
+        1,
+        1,
+        2,
+        2,
+        3,
+        3,
+        4,
+        4,
+        20,
+        15,
+        25,
+        40,
+        50,
+        60,
+        100,
+        90,
+        500,
+        8,
+        8,
+        8,
+        10,
+        10,
+        10,
+        6,
+        20
+    };
+    longint unsigned x;
+    longint unsigned bound;
+    x = fill_next() % 64'd1000;
+    bound = 0;
+    foreach (lens[i]) begin
+      bound += longint'(weights[i]);
+      if (x < bound) return lens[i];
+    end
+    return 24;
+  endfunction
+
+  // the ipv4 mix set in one vrf (seed 101), 64 inserts per transaction up to the first failure
+  task automatic fill_run();
+    bit seen[rkey_t];
+    int routes;
+    kc_rcode_e want;
+    bit want_change;
+    kc_rcode_e got;
+    bit got_change;
+    fill_state = 64'd101;
+    for (int k = 0; k < 32; k++) void'(fill_next());
+    routes = 0;
+    forever begin
+      int len;
+      bit [63:0] addr;
+      bit fresh;
+      fresh = 1'b0;
+      while (!fresh) begin
+        len = fill_length();
+        for (int attempt = 0; (attempt < 16) && !fresh; attempt++) begin
+          addr = (fill_next() >> 32) << 32;
+          addr = addr & prefix_mask(len);
+          if (!seen.exists(route_key(1'b0, 12'd1, len, addr))) begin
+            seen[route_key(1'b0, 12'd1, len, addr)] = 1'b1;
+            fresh = 1'b1;
+          end
+        end
+      end
+      predict(1'b1, 1'b0, 12'd1, len, addr, 16'(routes), TXN_LOG_DEPTH - log_q.size(), want,
+              want_change);
+      send(OP_LPM_INSERT, 1'b0, 12'd1, len, addr, 16'(routes), 0, got, got_change);
+      if ((got != want) || (got_change != want_change)) begin
+        fail_count++;
+        $display("FAIL fill insert /%0d %h: code %s, want %s", len, addr, got.name(), want.name());
+      end
+      if (got != RC_OK) break;
+      txn_dirty = 1'b1;
+      routes++;
+      if ((routes % 64) == 0) commit();
+    end
+    commit();
+    $display("fill: %0d ipv4 routes (%0d.%02d%% of nominal %0d), first failure %s", routes,
+             routes * 100 / V4_NOMINAL, (routes * 10000 / V4_NOMINAL) % 100, V4_NOMINAL,
+             got.name());
   endtask
 
   task automatic case_log_space();
@@ -1160,7 +1578,12 @@ module kc_upd_lpm_tb;
       $display("FAIL the armed error was not taken");
     end
     commit();
-    poisoned[bucket_id(0, poisoned_vrf)] = 1'b1;
+    begin
+      pkey_t p;
+      if (find_pivot(pv_o, 1'b0, {poisoned_vrf, 64'h0d0d_0000_0000_0000}, VRF_W + 20, p)) begin
+        poisoned[p] = 1'b1;
+      end
+    end
     route1(1, 0, poisoned_vrf, 26, 64'h0d0d_0440_0000_0000, 16'h0702);
     route1(0, 0, poisoned_vrf, 20, 64'h0d0d_0000_0000_0000, 16'h0);
     route1(1, 0, poisoned_vrf, 22, 64'h0d0d_0400_0000_0000, 16'h0701);
@@ -1188,8 +1611,6 @@ module kc_upd_lpm_tb;
     force_vrf_pad = 1'b0;
     log_space_force = -1;
     txn_dirty = 1'b0;
-    entry_c = '{0, 0};
-    entry_o = '{0, 0};
     for (int r = 0; r < L3_ROWS; r++) begin
       row_used[0][r] = 1'b0;
       row_used[1][r] = 1'b0;
@@ -1201,6 +1622,12 @@ module kc_upd_lpm_tb;
     wait_cycles(4);
     lkp_run = 1'b1;
 
+    if ($test$plusargs("fill")) begin
+      fill_run();
+      $display("%s kc_upd_lpm_tb fill", (fail_count == 0) ? "PASS" : "FAIL");
+      $finish;
+    end
+
     route1(1, 1, 12'd1, 16, 64'h2001_0000_0000_0000, 16'h0001);
     set_split(4096, split_expect(4096));
     case_empty();
@@ -1208,6 +1635,8 @@ module kc_upd_lpm_tb;
     case_defaults();
     case_errors();
     case_bucket_full();
+    case_bucket_split(1'b0, 300);
+    case_bucket_split(1'b1, 200);
     case_many_vrfs();
     case_log_space();
     case_split();
@@ -1221,13 +1650,16 @@ module kc_upd_lpm_tb;
              aborts, lookups_checked, lookups_hit);
     $display("pivots removed %0d, entries freed %0d, l2 row writes %0d", pivots_removed,
              entries_freed, l2_writes);
+    $display("bucket splits %0d, rewrites %0d, merges %0d, lookups answered by a pivot default %0d",
+             splits, rewrites, merges, default_hits);
     for (int c = 0; c < RCODE_N; c++) begin
       $display("  code %s: %0d", kc_rcode_e'(c), code_seen[c]);
     end
     if ((code_seen[RC_OK] == 0) || (code_seen[RC_TABLE_FULL] == 0) || (code_seen[RC_NOT_FOUND] == 0) ||
         (code_seen[RC_UNSUPPORTED_MASK] == 0) || (code_seen[RC_TXN_TOO_LARGE] == 0) ||
         (code_seen[RC_UNCORRECTABLE] < 3) || (code_seen[RC_BAD_COMMAND] == 0) ||
-        (lookups_hit < 1000) || (pivots_removed == 0) || (entries_freed == 0)) begin
+        (lookups_hit < 1000) || (pivots_removed == 0) || (entries_freed == 0) || (splits < 20) || (merges < 20) ||
+        (default_hits < 100)) begin
       fail_count++;
       $display("FAIL coverage: a result code or the lookup hits were not reached");
     end
