@@ -1917,7 +1917,7 @@ whatever the write puts in that slot, changed or not. Arm clears itself when the
    * - 1
      - L2
      - 0 to 15, the pivot
-     - 131
+     - 132
    * - 2
      - L3
      - 0 to 15, in the written half

@@ -488,6 +488,7 @@ std::vector<uint8_t> acl_key(const Profile& profile, const Pv& pv, uint16_t rang
 Model::Model() { reset(); }
 
 void Model::reset() {
+  table_faults_.clear();
   profiles_.fill(Profile{});
   ranges_.fill(RangeCfg{});
   seed_a_ = 0x9E3779B9u;
@@ -1153,6 +1154,7 @@ Record Model::base_record(const Pv& pv, int profile_index, uint16_t epoch, bool 
   if (!init_miss && internal_epoch(epoch, number)) {
     answer_lpm(p, pv, number, r);
     answer_acl(p, pv, r.range_hits, number, r);
+    if (!table_faults_.empty()) apply_table_faults(p, pv, r.range_hits, number, r);
   }
   return r;
 }
@@ -1182,6 +1184,17 @@ Record Model::expected(const Pv& pv, int profile_index, uint16_t epoch, bool ini
 
 std::string Model::check(const Pv& pv, int profile_index, bool init_miss, const Record& got,
                          const std::vector<EmKey>& moving) const {
+  if (fault_variant_ < 0 && fault_choices() > 0) {
+    std::string first;
+    for (int variant = 0; variant < (1 << fault_choices()); ++variant) {
+      fault_variant_ = variant;
+      std::string message = check(pv, profile_index, init_miss, got, moving);
+      fault_variant_ = -1;
+      if (message.empty()) return "";
+      if (first.empty()) first = message;
+    }
+    return first;
+  }
   uint64_t number = 0;
   if (!internal_epoch(got.epoch, number)) return "epoch " + hex(got.epoch) + " is retired or not committed";
   const Profile& p = profiles_[profile_index & 63];
@@ -1452,10 +1465,12 @@ Route Model::lpm_lookup(bool ipv6, uint16_t vrf, uint64_t address) const {
 }
 
 // the longest route of the vrf and family; a route longer than 0 may answer from any of the three levels
-void Model::answer_lpm(const Profile& p, const Pv& pv, uint64_t number, Record& r) const {
+void Model::answer_lpm(const Profile& p, const Pv& pv, uint64_t number, Record& r,
+                       const std::set<int>* hidden_lengths) const {
   if (!p.lpm_enable) return;
   const LpmKey key = lpm_key(p, pv);
   for (int length = key.ipv6 ? 64 : 32; length >= 0; --length) {
+    if (hidden_lengths && hidden_lengths->count(length)) continue;
     const int32_t nexthop = route_at(route_key(key.ipv6, key.vrf, length, prefix_of(key.address, length, key.ipv6)), number);
     if (nexthop < 0) continue;
     r.lpm_hit = true;
@@ -1465,7 +1480,8 @@ void Model::answer_lpm(const Profile& p, const Pv& pv, uint64_t number, Record& 
   }
 }
 
-void Model::answer_acl(const Profile& p, const Pv& pv, uint16_t range_bits, uint64_t number, Record& r) const {
+void Model::answer_acl(const Profile& p, const Pv& pv, uint16_t range_bits, uint64_t number, Record& r,
+                       const std::set<int>* hidden_places) const {
   if (!p.acl_enable) return;
   const Bits key = acl_key_bits(acl_key(p, pv, range_bits));
   std::map<AclId, std::optional<AclEntry>> then;
@@ -1479,6 +1495,7 @@ void Model::answer_acl(const Profile& p, const Pv& pv, uint16_t range_bits, uint
   bool best_overflow = false;
   auto consider = [&](const AclId& id, const AclEntry& entry) {
     if (std::get<0>(id) != p.acl_wide) return;
+    if (hidden_places && hidden_places->count(entry.place)) return;
     const Bits& value = std::get<2>(id);
     const Bits& mask = std::get<1>(id);
     for (int w = 0; w < 5; ++w) {
@@ -1559,6 +1576,7 @@ uint8_t Model::lpm_command(const std::vector<uint64_t>& beats, const Receipt* se
   const int length = head >> 16 & 0x7F;
   const uint16_t nexthop = uint16_t(head);
   if (length > (ipv6 ? 64 : 32)) return kUnsupportedMask;
+  if (fault_refuses_lpm(ipv6, uint16_t(beats[1]), length)) return kUncorrectable;
   const RouteKey k = route_key(ipv6, uint16_t(beats[1]), length, prefix_of(beats[2], length, ipv6));
   auto found = routes_.find(k);
   const bool present = found != routes_.end();
@@ -1649,6 +1667,7 @@ uint8_t Model::acl_command(const std::vector<uint64_t>& beats, const Receipt* se
   if (!pull_field(beats, 2, rule.wide, rule.value) || !pull_field(beats, 2 + words, rule.wide, rule.mask))
     return kBadCommand;
   for (int w = 0; w < 5; ++w) rule.value[w] &= rule.mask[w];
+  if (fault_refuses_acl(rule)) return kUncorrectable;
   const AclId id{rule.wide, rule.mask, rule.value, rule.rule_id};
   const bool insert = uint8_t(head >> 56) == kAclInsert;
   auto found = acl_.find(id);
@@ -1892,6 +1911,130 @@ void Model::drop_pending() {
   }
   pending_ = Undo{};
   txn_.changed = false;
+}
+
+// faults of the alpm and acl tables
+
+int Model::fault_choices() const {
+  int n = 0;
+  for (const TableFault& f : table_faults_) n += f.table >= 1 && f.table <= 3 && f.broken && f.lost == 2;
+  return n;
+}
+
+std::vector<bool> Model::fault_losses() const {
+  std::vector<bool> losses;
+  int choice = 0;
+  for (const TableFault& f : table_faults_) {
+    bool lost = f.lost == 1;
+    if (f.table >= 1 && f.table <= 3 && f.broken && f.lost == 2)
+      lost = fault_variant_ >= 0 && (fault_variant_ >> choice++ & 1);
+    losses.push_back(lost);
+  }
+  return losses;
+}
+
+// a vrf default row holds both families, so lookups of either family read it
+bool Model::lpm_fault_reads(const TableFault& f, const LpmKey& key) const {
+  if (f.table == 3) return f.vrf == key.vrf;
+  if (f.table != 1 && f.table != 2) return false;
+  return key.ipv6 == f.ipv6 && (f.vrf < 0 || f.vrf == key.vrf);
+}
+
+int Model::acl_row(int bank, const Bits& masked_value, bool wide) const {
+  const int n = wide ? 40 : 20;
+  std::vector<uint8_t> bytes(n);
+  for (int i = 0; i < n; ++i) {
+    const int low = 8 * (n - 1 - i);
+    bytes[i] = uint8_t(masked_value[low / 64] >> (low % 64));
+  }
+  return hash_mix(crc32c(bytes.data(), n) ^ bank_seed_[bank & 31]) & 63;
+}
+
+bool Model::acl_fault_reads(const TableFault& f, const Profile& p, const Bits& key) const {
+  if (f.table != 4) return false;
+  const int g = bank_group_[f.bank & 31];
+  if (g < 0 || !group_valid_[g] || groups_[g].wide != p.acl_wide) return false;
+  Bits masked{};
+  for (int w = 0; w < 5; ++w) masked[w] = key[w] & groups_[g].mask[w];
+  return acl_row(f.bank, masked, p.acl_wide) == f.row;
+}
+
+void Model::apply_table_faults(const Profile& p, const Pv& pv, uint16_t range_bits, uint64_t number,
+                               Record& r) const {
+  const std::vector<bool> losses = fault_losses();
+  if (p.lpm_enable) {
+    const LpmKey key = lpm_key(p, pv);
+    std::set<int> hidden;
+    for (size_t i = 0; i < table_faults_.size(); ++i) {
+      const TableFault& f = table_faults_[i];
+      if (f.table < 1 || f.table > 3 || !f.broken) continue;
+      if (lpm_fault_reads(f, key)) r.lpm_err = true;
+      if (!losses[i] || key.ipv6 != f.ipv6 || key.vrf != f.lost_vrf) continue;
+      for (int length = f.lost_low; length <= f.lost_high; ++length) hidden.insert(length);
+    }
+    if (!hidden.empty()) {
+      r.lpm_hit = false;
+      r.lpm_source = kLpmMiss;
+      r.lpm_nexthop = 0;
+      answer_lpm(p, pv, number, r, &hidden);
+    }
+  }
+  if (p.acl_enable) {
+    const Bits key = acl_key_bits(acl_key(p, pv, range_bits));
+    std::set<int> hidden;
+    for (const TableFault& f : table_faults_) {
+      if (f.table != 4 || !f.broken || !acl_fault_reads(f, p, key)) continue;
+      r.acl_err = true;
+      hidden.insert(f.bank * 256 + f.row * 4 + f.slot);
+    }
+    if (!hidden.empty()) {
+      r.acl_hit = r.acl_overflow = false;
+      r.acl_action = 0;
+      r.acl_priority = r.acl_rule_id = 0;
+      answer_acl(p, pv, range_bits, number, r, &hidden);
+    }
+  }
+}
+
+std::pair<int, int> Model::table_fault_counts(const Pv& pv, int profile_index) const {
+  const Profile& p = profiles_[profile_index & 63];
+  std::pair<int, int> counts{0, 0};
+  const LpmKey lpm = lpm_key(p, pv);
+  const Bits acl = acl_key_bits(acl_key(p, pv, range_hits(ranges_, p, pv)));
+  for (const TableFault& f : table_faults_) {
+    const bool reads = (p.lpm_enable && lpm_fault_reads(f, lpm)) || (p.acl_enable && acl_fault_reads(f, p, acl));
+    if (!reads) continue;
+    ++(f.broken ? counts.second : counts.first);
+  }
+  return counts;
+}
+
+// a command reads the l2 rows of its family, its bucket or its vrf default word
+bool Model::fault_refuses_lpm(bool ipv6, uint16_t vrf, int length) const {
+  for (const TableFault& f : table_faults_) {
+    if (!f.broken || f.ipv6 != ipv6) continue;
+    if (f.table == 1 && length > 0) return true;
+    if (f.table == 2 && length > 0 && f.vrf == vrf) return true;
+    if (f.table == 3 && length == 0 && f.vrf == vrf) return true;
+  }
+  return false;
+}
+
+bool Model::fault_refuses_acl(const AclRule& rule) const {
+  const int g = group_of(rule.wide, rule.mask);
+  if (g < 0) return false;
+  for (const TableFault& f : table_faults_) {
+    if (f.table != 4 || !f.broken || bank_group_[f.bank & 31] != g) continue;
+    if (acl_row(f.bank, rule.value, rule.wide) == f.row) return true;
+  }
+  return false;
+}
+
+int Model::acl_place(const AclRule& rule) const {
+  Bits value{};
+  for (int w = 0; w < 5; ++w) value[w] = rule.value[w] & rule.mask[w];
+  auto found = acl_.find(AclId{rule.wide, rule.mask, value, rule.rule_id});
+  return found == acl_.end() ? -1 : found->second.place;
 }
 
 }  // namespace kc

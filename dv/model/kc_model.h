@@ -319,6 +319,32 @@ class Model {
   // acl rules at the committed epoch held in the overflow array
   size_t acl_overflow_count() const;
 
+  // a word of the alpm or acl tables that a test has corrupted; the model has no placement inside these rows,
+  // so the test names what the word covers
+  struct TableFault {
+    // 1 L2, 2 L3, 3 VRF defaults, 4 ACL, as in ERR_INJ_CTRL
+    int table = 0;
+    bool broken = false;
+    // lpm: family of the word, and the vrf whose lookups read it (-1 every vrf of the family); a vrf default
+    // word is read by lookups of both families
+    bool ipv6 = false;
+    int vrf = -1;
+    // lpm: 0 the word holds no route, 1 it holds the routes below, 2 either, by placement
+    int lost = 0;
+    int lost_vrf = 0, lost_low = 1, lost_high = 64;
+    // acl: the slot, whose rule the model knows from placement
+    int bank = 0, row = 0, slot = 0;
+  };
+  void add_table_fault(const TableFault& fault) { table_faults_.push_back(fault); }
+  void clear_table_faults() { table_faults_.clear(); }
+  const std::vector<TableFault>& table_faults() const { return table_faults_; }
+  // {corrected, uncorrectable} words of the faults that this lookup reads
+  std::pair<int, int> table_fault_counts(const Pv& pv, int profile_index) const;
+  // place of a present acl rule (bank * 256 + row * 4 + slot, overflow entries from 8,192), -1 when absent
+  int acl_place(const AclRule& rule) const;
+  // the row of a rule's masked value in an acl bank, by the bank's seed
+  int acl_row(int bank, const Bits& masked_value, bool wide) const;
+
   // the settle of a command is a read-modify-write of its rows, so a single-bit flip made by the
   // command's first write is corrected there; clear this to keep it until the row's next command
   bool settle_corrects = true;
@@ -431,8 +457,11 @@ class Model {
   };
   static RouteKey route_key(bool ipv6, uint16_t vrf, int length, uint64_t prefix);
   int32_t route_at(const RouteKey& k, uint64_t number) const;
-  void answer_lpm(const Profile& p, const Pv& pv, uint64_t number, Record& r) const;
-  void answer_acl(const Profile& p, const Pv& pv, uint16_t range_bits, uint64_t number, Record& r) const;
+  // hidden_lengths and hidden_places leave out routes and rules in uncorrectable words
+  void answer_lpm(const Profile& p, const Pv& pv, uint64_t number, Record& r,
+                  const std::set<int>* hidden_lengths = nullptr) const;
+  void answer_acl(const Profile& p, const Pv& pv, uint16_t range_bits, uint64_t number, Record& r,
+                  const std::set<int>* hidden_places = nullptr) const;
   uint8_t lpm_command(const std::vector<uint64_t>& beats, const Receipt* seen);
   uint8_t acl_command(const std::vector<uint64_t>& beats, const Receipt* seen);
   uint8_t group_command(const std::vector<uint64_t>& beats);
@@ -515,6 +544,17 @@ class Model {
   uint64_t current_ = 0, oldest_ = 0;
   std::deque<EpochLog> history_;
   Injection injection_;
+
+  std::vector<TableFault> table_faults_;
+  // outcome of the faults that may or may not have taken a route, one bit each; -1 when not enumerating
+  mutable int fault_variant_ = -1;
+  int fault_choices() const;
+  std::vector<bool> fault_losses() const;
+  bool lpm_fault_reads(const TableFault& f, const LpmKey& key) const;
+  bool acl_fault_reads(const TableFault& f, const Profile& p, const Bits& key) const;
+  void apply_table_faults(const Profile& p, const Pv& pv, uint16_t range_bits, uint64_t number, Record& r) const;
+  bool fault_refuses_lpm(bool ipv6, uint16_t vrf, int length) const;
+  bool fault_refuses_acl(const AclRule& rule) const;
 };
 
 }  // namespace kc

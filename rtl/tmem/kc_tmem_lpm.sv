@@ -74,7 +74,10 @@ module kc_tmem_lpm
     output logic                mnt_stall
 );
 
-  localparam int InjMaskW = 128;
+  // the injection mask spans the widest of the three codewords
+  localparam int InjMaskW = (L2_PIVOT_CW_W > L3_SLOT_CW_W) ?
+      ((L2_PIVOT_CW_W > VRF_DEF_CW_W) ? L2_PIVOT_CW_W : VRF_DEF_CW_W) :
+      ((L3_SLOT_CW_W > VRF_DEF_CW_W) ? L3_SLOT_CW_W : VRF_DEF_CW_W);
   localparam int L2CountW = $clog2(L2_PIVOTS + 1);
   localparam int L3CountW = $clog2(L3_SLOTS + 1);
   localparam int VrfCountW = $clog2(VRF_FAMILIES + 1);
