@@ -428,7 +428,9 @@ module kc_upd_lpm_plan
     vrf_new.next_tag = parity;
     vrf_new.next_valid = cmd_q.insert;
     vrf_new.next_nexthop = cmd_q.insert ? cmd_q.nexthop : '0;
-    vrf_logged = port_plan_vrf_rdata[0].next_pending || port_plan_vrf_rdata[1].next_pending;
+    // an uncorrectable word's pending bit is not trusted, so its row is logged again
+    vrf_logged = (!port_plan_vrf_rerr[0] && port_plan_vrf_rdata[0].next_pending) ||
+        (!port_plan_vrf_rerr[1] && port_plan_vrf_rdata[1].next_pending);
   end
 
   // resources, log space and failure code, all before the first write
