@@ -1475,6 +1475,10 @@ module kc_upd_lpm_tb;
     $display("fill: %0d ipv4 routes (%0d.%02d%% of nominal %0d), first failure %s", routes,
              routes * 100 / V4_NOMINAL, (routes * 10000 / V4_NOMINAL) % 100, V4_NOMINAL,
              got.name());
+    if (routes < (V4_NOMINAL * 85) / 100) begin
+      fail_count++;
+      $display("FAIL fill: %0d routes, below the target of 85%% of nominal", routes);
+    end
   endtask
 
   task automatic case_log_space();
@@ -1624,7 +1628,12 @@ module kc_upd_lpm_tb;
 
     if ($test$plusargs("fill")) begin
       fill_run();
-      $display("%s kc_upd_lpm_tb fill", (fail_count == 0) ? "PASS" : "FAIL");
+      if (fail_count == 0) begin
+        $display("PASS kc_upd_lpm_tb fill");
+      end else begin
+        $display("FAIL kc_upd_lpm_tb fill: %0d failures", fail_count);
+        $fatal(1);
+      end
       $finish;
     end
 
