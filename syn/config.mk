@@ -17,9 +17,17 @@ export VERILOG_DEFINES    = -D KC_ASAP7_MACROS
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
-# Two flop arrays exceed the default limit of 4,096 bits: the stash keys (64 x 144), which are
-# compared all at once, and the command queue (64 x 65). The limit is set to the larger of them.
-export SYNTH_MEMORY_MAX_BITS = 9216
+# Every RAM over 4,096 bits is a wrapper macro. The flop arrays below are larger and stay in flops.
+# The first five are read whole in one cycle, the settle lanes are a four-row staging buffer, and the
+# host queue words are one bit wider than the widest register file. The limit is set to the largest.
+#   acl overflow values and masks    256 x 320 = 81,920 bits each
+#   alpm l1 pivot keys and pointers  512 x 76, 512 x 57 (twice)
+#   acl bank masks                   32 x 320
+#   stash keys                       64 x 144
+#   acl overflow actions             256 x 24
+#   acl settle lane buffer           4 x 1,520
+#   host command and receipt queues  64 x 65
+export SYNTH_MEMORY_MAX_BITS = 81920
 
 # every macro shape the ram wrappers can pick
 KC_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 \

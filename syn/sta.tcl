@@ -4,7 +4,11 @@ foreach lib $::env(KC_LIBS) {
 }
 
 read_verilog $::env(KC_NETLIST)
-link_design kc_alpm
+set top kc_alpm
+if { [info exists ::env(KC_TOP)] } {
+  set top $::env(KC_TOP)
+}
+link_design $top
 read_sdc $::env(KC_SDC)
 
 set check $::env(KC_CHECK)
@@ -13,11 +17,15 @@ check_setup -verbose
 
 # worst paths
 report_checks -path_delay $check -group_path_count 40 -endpoint_path_count 1 -format summary
+puts "worst paths in full"
 report_checks -path_delay $check -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew}
 
+# register to register, apart from the io budget
+puts "worst register to register path"
+report_checks -path_delay $check -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 1 -fields {fanout cap slew}
+
 # totals
-set failing [find_timing_paths -path_delay $check -slack_max 0 -group_path_count 1000000 \
-  -endpoint_path_count 1]
-puts "failing endpoints: [llength $failing]"
+puts "failing endpoints: [sta::endpoint_violation_count $check]"
 report_worst_slack -$check -digits 1
 report_tns -$check -digits 1
