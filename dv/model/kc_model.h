@@ -344,6 +344,60 @@ class Model {
   int acl_place(const AclRule& rule) const;
   // the row of a rule's masked value in an acl bank, by the bank's seed
   int acl_row(int bank, const Bits& masked_value, bool wide) const;
+  // committed contents for a table audit, read outside a transaction
+  struct AuditEmSlot {
+    // kind 0 empty, 1 72-bit, 2 first and 3 second slot of a 144-bit entry; err 0 clean, 1 correctable, 2 not
+    int kind = 0, err = 0;
+    bool is_static = false;
+    uint32_t result = 0;
+    std::array<uint8_t, 18> key{};
+  };
+  AuditEmSlot audit_em_slot(int index) const {
+    const Slot& x = slots_[index];
+    return AuditEmSlot{x.kind, x.err, x.is_static, x.result, x.key};
+  }
+  // a scrub writes a correctable slot back clean and empties a cleared one; EM_COUNT stays as it is
+  void audit_scrub_em_slot(int index, bool clear) {
+    Slot& x = slots_[index];
+    if (clear)
+      x = Slot{};
+    else if (x.err == kCorrectable)
+      x.err = kClean;
+  }
+  struct AuditRule {
+    bool wide = false;
+    Bits value{};
+    uint16_t priority = 0, rule_id = 0;
+    uint32_t action = 0;
+    int place = 0;
+  };
+  std::vector<AuditRule> audit_acl_rules() const {
+    std::vector<AuditRule> rules;
+    for (const auto& [id, entry] : acl_)
+      rules.push_back({std::get<0>(id), std::get<2>(id), entry.priority, std::get<3>(id), entry.action, entry.place});
+    return rules;
+  }
+  // an armed em injection, taken by the first row write of an audit's scrub
+  bool audit_injection(int& slot, bool& double_bit, int& bit_a, int& bit_b) const {
+    slot = injection_.slot;
+    double_bit = injection_.double_bit;
+    bit_a = injection_.bit_a;
+    bit_b = injection_.bit_b;
+    return injection_.armed && injection_.table == 0;
+  }
+  void audit_take_injection(int index, int err) {
+    slots_[index].err = static_cast<uint8_t>(err);
+    injection_.armed = false;
+  }
+  std::vector<Route> audit_routes() const {
+    std::vector<Route> routes;
+    for (const auto& [k, nexthop] : routes_) {
+      if (nexthop < 0) continue;
+      routes.push_back({bool(k.meta >> 20 & 1), uint16_t(k.meta >> 8 & 0xFFF), int(k.meta & 0xFF), k.prefix,
+                        uint16_t(nexthop)});
+    }
+    return routes;
+  }
 
   // the settle of a command is a read-modify-write of its rows, so a single-bit flip made by the
   // command's first write is corrected there; clear this to keep it until the row's next command

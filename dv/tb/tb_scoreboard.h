@@ -29,6 +29,12 @@ struct InFlight {
   uint32_t epoch_high = 0;
 };
 
+// one expected beat after a receipt header, compared where care is set
+struct TailBeat {
+  uint64_t want = 0;
+  uint64_t care = ~uint64_t(0);
+};
+
 struct ReceiptLog {
   kc::Receipt got;
   kc::Receipt want;
@@ -104,7 +110,7 @@ class Scoreboard {
     else
       f.init = Init::kEither;
     f.epoch_low = epoch_low_;
-    f.epoch_high = epoch_sent_;
+    f.epoch_high = epoch_sent_ + epoch_slack;
     in_flight_.push_back(f);
   }
 
@@ -144,8 +150,16 @@ class Scoreboard {
 
   // a receipt is compared as soon as it shows, and its epoch then bounds later stamps
   void receipt_visible(uint64_t beat, uint64_t cycle) {
+    if (tail_left_ > 0) return;
     const kc::Receipt got = kc::Receipt::unpack(beat);
     head_notice_ = kc::is_notice(got);
+    long_notice_ = !head_notice_ && notice_beats && notice_beats(got) > 0;
+    if (long_notice_) {
+      head_notice_ = true;
+      notice_cycle_ = cycle;
+      epoch_low_ = std::max<uint32_t>(epoch_low_, got.epoch);
+      return;
+    }
     if (head_notice_) {
       const std::string error = model_.notice(got);
       if (!error.empty()) throw TestFail(format("cycle %llu: ", (unsigned long long)cycle) + error);
@@ -165,8 +179,25 @@ class Scoreboard {
   }
 
   void receipt(uint64_t beat, bool last, uint64_t visible, uint64_t cycle) {
+    if (tail_left_ > 0) {
+      receipt_tail(beat, last, cycle);
+      return;
+    }
     const kc::Receipt got = kc::Receipt::unpack(beat);
-    if (!last) throw TestFail(format("receipt 0x%016llx without tlast", (unsigned long long)beat));
+    if (long_notice_) {
+      head_notice_ = false;
+      long_notice_ = false;
+      if (last) throw TestFail(format("notice 0x%016llx with tlast on its header", (unsigned long long)beat));
+      tail_head_ = got;
+      tail_notice_ = true;
+      tail_want_.clear();
+      tail_got_.clear();
+      tail_left_ = notice_beats(got);
+      tail_log_ = {got, got, nullptr, visible, cycle};
+      return;
+    }
+    if (!last && (head_notice_ || expected_.empty() || expected_.front().tail.empty()))
+      throw TestFail(format("receipt 0x%016llx without tlast", (unsigned long long)beat));
     if (head_notice_) {
       head_notice_ = false;
       if (got.code < rc::kCodes) ++tally_.receipts[got.code];
@@ -178,8 +209,38 @@ class Scoreboard {
     Expected e = expected_.front();
     expected_.pop_front();
     compare(got, e.want);
+    if (!e.tail.empty()) {
+      if (last)
+        throw TestFail(format("receipt 0x%016llx with tlast on its header, %zu more beats expected",
+                              (unsigned long long)beat, e.tail.size()));
+      tail_head_ = got;
+      tail_notice_ = false;
+      tail_want_ = e.tail;
+      tail_got_.clear();
+      tail_left_ = e.tail.size();
+      tail_log_ = {got, e.want, e.command, visible, cycle};
+      return;
+    }
     if (got.code < rc::kCodes) ++tally_.receipts[got.code];
     receipts_.push_back({got, e.want, e.command, visible, cycle});
+  }
+
+  // receipts of more than one beat: a command answer whose expected beats come with it, or a notice
+  // with beats after its header, checked by on_long_notice once the last beat is taken
+  std::function<size_t(const kc::Receipt&)> notice_beats;
+  std::function<std::string(const kc::Receipt&, const std::vector<uint64_t>&, uint64_t)> on_long_notice;
+  // commands the test answers itself; returns false to leave the command to the model
+  std::function<bool(const std::vector<uint64_t>&, kc::Receipt&, std::vector<TailBeat>&)> extra_command;
+  // every command is taken with its receipt, in the order of the receipts
+  bool defer_commands = false;
+  // epochs a result may carry beyond those of the commands sent, for commits the block makes on its own
+  uint32_t epoch_slack = 0;
+  // beats after the header of the receipts taken so far, by receipt index
+  const std::vector<std::pair<size_t, std::vector<uint64_t>>>& receipt_tails() const { return tails_; }
+  // epoch moved by a commit outside the command stream, once the model has taken it
+  void model_advanced() {
+    epoch_sent_ = static_cast<uint16_t>(model_.epoch() + open_commits_);
+    check_parked();
   }
 
   // register reads that bound the stamp of later vectors
@@ -218,7 +279,7 @@ class Scoreboard {
       if (n.receipt.cookie == cookie && n.receipt.code == code) return &n;
     return nullptr;
   }
-  size_t receipts_outstanding() const { return expected_.size(); }
+  size_t receipts_outstanding() const { return expected_.size() + (tail_left_ > 0 ? 1 : 0); }
   const std::vector<ReceiptLog>& receipts() const { return receipts_; }
   const ReceiptLog* find_receipt(uint16_t cookie) const {
     for (auto it = receipts_.rbegin(); it != receipts_.rend(); ++it)
@@ -253,7 +314,39 @@ class Scoreboard {
     kc::Receipt want;
     CommandPtr command;
     bool deferred = false;
+    std::vector<TailBeat> tail;
   };
+
+  kc::Receipt run_command(const std::vector<uint64_t>& beats, const kc::Receipt* seen, std::vector<TailBeat>& tail) {
+    tail.clear();
+    kc::Receipt want;
+    if (extra_command && extra_command(beats, want, tail)) return want;
+    return model_.command(beats, seen);
+  }
+
+  void receipt_tail(uint64_t beat, bool last, uint64_t cycle) {
+    tail_got_.push_back(beat);
+    --tail_left_;
+    if (last != (tail_left_ == 0))
+      throw TestFail(format("receipt beat %zu of 0x%016llx has tlast %d", tail_got_.size(),
+                            (unsigned long long)tail_head_.pack(), last));
+    const TailBeat& want = tail_notice_ ? TailBeat{beat, 0} : tail_want_[tail_got_.size() - 1];
+    if ((beat ^ want.want) & want.care)
+      throw TestFail(format("receipt beat %zu of 0x%016llx is 0x%016llx, the model expects 0x%016llx (mask 0x%016llx)",
+                            tail_got_.size(), (unsigned long long)tail_head_.pack(), (unsigned long long)beat,
+                            (unsigned long long)want.want, (unsigned long long)want.care));
+    if (tail_left_ > 0) return;
+    if (tail_notice_) {
+      const std::string error = on_long_notice ? on_long_notice(tail_head_, tail_got_, notice_cycle_)
+                                               : std::string("a notice no test expects");
+      if (!error.empty()) throw TestFail(format("cycle %llu: ", (unsigned long long)cycle) + error);
+      notices_.push_back({tail_head_, notice_cycle_});
+      model_advanced();
+    }
+    if (tail_head_.code < rc::kCodes) ++tally_.receipts[tail_head_.code];
+    tails_.push_back({receipts_.size(), tail_got_});
+    receipts_.push_back(tail_log_);
+  }
 
   // a result whose epoch the model has not reached, checked once the receipt that commits it is seen
   struct Parked {
@@ -287,21 +380,22 @@ class Scoreboard {
 
   void apply(const CommandPtr& command) {
     // outcomes that depend on placement or on earlier deferred commands are taken with the receipt
-    if (model_.loose() || deferred_waiting() || model_.needs_receipt(command->beats)) {
+    if (defer_commands || model_.loose() || deferred_waiting() || model_.needs_receipt(command->beats)) {
       command->answered = true;
-      expected_.push_back({kc::Receipt{}, command, true});
+      expected_.push_back({kc::Receipt{}, command, true, {}});
       ++open_commits_;
       epoch_sent_ = static_cast<uint16_t>(model_.epoch() + open_commits_);
       return;
     }
     kc::Receipt want;
+    std::vector<TailBeat> tail;
     try {
-      want = model_.command(command->beats);
+      want = run_command(command->beats, nullptr, tail);
     } catch (const std::exception& e) {
       throw TestFail(std::string("model rejected a command: ") + e.what());
     }
     command->answered = true;
-    expected_.push_back({want, command});
+    expected_.push_back({want, command, false, tail});
     const auto& moved = model_.last_trace().moved;
     if (!moved.empty()) moves_.push_back({command, moved, kNever});
     epoch_sent_ = want.epoch;
@@ -323,7 +417,7 @@ class Scoreboard {
 
   void resolve(Expected& e, const kc::Receipt& got) {
     try {
-      e.want = model_.command(e.command->beats, &got);
+      e.want = run_command(e.command->beats, &got, e.tail);
     } catch (const std::exception& error) {
       throw TestFail(std::string("model rejected a command: ") + error.what());
     }
@@ -378,6 +472,9 @@ class Scoreboard {
     parked_.clear();
     notices_.clear();
     head_notice_ = false;
+    long_notice_ = false;
+    tail_left_ = 0;
+    tails_.clear();
     open_commits_ = 0;
     recent_.clear();
     history_.clear();
@@ -549,6 +646,15 @@ class Scoreboard {
   std::deque<Parked> parked_;
   std::vector<Notice> notices_;
   bool head_notice_ = false;
+  bool long_notice_ = false;
+  uint64_t notice_cycle_ = 0;
+  size_t tail_left_ = 0;
+  bool tail_notice_ = false;
+  kc::Receipt tail_head_;
+  std::vector<TailBeat> tail_want_;
+  std::vector<uint64_t> tail_got_;
+  ReceiptLog tail_log_;
+  std::vector<std::pair<size_t, std::vector<uint64_t>>> tails_;
   uint32_t open_commits_ = 0;
   std::array<kc::Profile, 64> profiles_;
   std::array<kc::RangeCfg, 16> ranges_;
