@@ -22,7 +22,8 @@ known-issues list carries it.
      - Rehash writes new-generation copies of every old entry of the cursor row, advances the cursor, waits a drain
        and only then clears the old copies. A failed placement erases the unreachable copies and pauses at the row
        boundary. Rehash uses no stash copies.
-     - ``rehash_traffic``, ``dv/unit/upd_em`` (pause on a full row and resume).
+     - ``rehash_traffic``, ``rehash_pause`` (a pause on a full bucket pair, resumed by deletes), ``dv/unit/upd_em``
+       (pause on a full row and resume).
    * - DR-2
      - With one row per way, 144-bit keys form a two-choice table of two-entry buckets whose load limit is about
        89.7%, below the 90% fill target.
@@ -37,7 +38,8 @@ known-issues list carries it.
      - high
      - Unchanged slots are written back corrected when correctable and as their raw codeword when uncorrectable.
        Only the audit clears an uncorrectable slot.
-     - ``tmem`` unit test (poison and write-back cases), ``ecc_inject``.
+     - ``tmem`` unit test (poison and write-back cases), ``ecc_inject``, ``ecc_neighbour`` (a correctable and an
+       uncorrectable neighbour through rewrite, settle and abort), ``ecc_txn``, ``audit_digest`` (the scrub).
    * - DR-4
      - A sorted overflow array shifts entries, so settle and abort rewrite the wrong index and a lookup reads fields
        of a shifted rule. A reused stash entry has the same hazard.
@@ -77,15 +79,16 @@ known-issues list carries it.
      - high
      - Hit/age arrays and key profiles use one-read one-write register files. Hit sets come first through a
        forwarding read-modify-write pipe, and the aging scan waits.
-     - ``profile_rewrite``, ``counters`` (``HIT_DROPS``), ``dv/unit/upd_scan`` (a starved scan ages nothing). The
-       scan is not yet connected to the command path at the top level.
+     - ``profile_rewrite``, ``counters`` (``HIT_DROPS``), ``dv/unit/upd_scan`` (a starved scan ages nothing),
+       ``dv/unit/upd_em`` (aged deletes from a scan stand-in), ``dv/unit/hitmem``.
    * - DR-10
      - One L1 entry per VRF and family exhausts the 512 L1 entries at about 0.5% of capacity with many VRFs.
      - high
      - The LPM key is VRF then address, and L1 pivots shorter than the VRF span several VRFs. The split policy is
        tried in a C++ allocator model first (:doc:`alpm_policy`).
-     - ``make alpm-policy``: 103.4 to 105.4% of nominal with 1,024 VRFs, every set at or above 93.3%. The ALPM RTL
-       has no splits yet, so many VRFs share the family's L1 entry but the fill is not measured on the RTL.
+     - ``make alpm-policy``: 103.4 to 105.4% of nominal with 1,024 VRFs, every set at or above 93.3%. In the RTL,
+       ``lpm_vrfs`` (hundreds of VRFs sharing L1 entries) fails with table full at the 65th VRF of a family, because
+       the L1 entry split is not built; it is a listed known failure.
    * - DR-11
      - One stage held the L2 ECC check, pivot compare, 32-way select and L3 address, about 4.5 add delays against 2.
      - medium
@@ -97,15 +100,17 @@ known-issues list carries it.
      - medium
      - Fill inserts are batched in large transactions, target runs are parallel make jobs, and the model keeps an
        undo log per epoch.
-     - Undo log: every top-level test. EM fill runs: ``em_fill_0`` to ``em_fill_2``. LPM fill and update-rate runs
-       wait for the ALPM splits.
+     - Undo log: every top-level test. EM fill runs: ``em_fill_0`` to ``em_fill_2``. ACL fills under lookups:
+       ``acl_fill``, ``acl_fill_halving``. LPM: ``lpm_fill_ipv4`` (unit testbench, batches of 64 inserts) and
+       ``lpm_update_rate``, both listed known failures until the L1 entry split is built.
    * - DR-13
      - Sixteen one-bank ACL groups of 256 rules overflow about 800 rules into a 256-entry array.
      - medium
      - ACL banks hold 8,192 slots for 4K rules, now as 32 banks of 64 rows (CR-2). The specification states capacity
        per group layout.
      - ``make acl-placement`` (every layout holds 4,096 rules), ``dv/unit/upd_acl`` (a fill of 4,096 rules in 15
-       groups of 200 and one of 1,096).
+       groups of 200 and one of 1,096), ``acl_fill`` (the same layout at the top level, first refusal at rule 5,647),
+       ``acl_fill_halving``.
    * - R2-1
      - After heavy route churn every L1 entry holds one route, so routes of a new VRF fall under one VRF-spanning
        entry and fail with table full at about 1,000 routes.
@@ -113,7 +118,8 @@ known-issues list carries it.
      - Underfilled buckets and L1 entries merge into their parents on delete by the same copy-on-write
        (:doc:`alpm_policy`). In the allocator model the emptied-churn case merged 267 L1 entries down to 1 and the
        second VRF then filled to 103.9% of nominal.
-     - ``make alpm-policy`` (emptied-churn set). The merges are not built in the RTL yet.
+     - ``make alpm-policy`` (emptied-churn set), ``dv/unit/upd_lpm`` (bucket merges). L1 entry merges are not built
+       in the RTL yet.
    * - R2-2
      - A cuckoo chain leaves an entry only in the stash while its old slot is overwritten. With the stash compared
        one stage before the row read, a lookup can find it in neither place.
@@ -125,9 +131,11 @@ known-issues list carries it.
      - The audit clears an uncorrectable route slot, but defaults copied from that route keep forwarding part of its
        range after the route is withdrawn.
      - high
-     - To be specified with the audit: clearing a route slot recomputes every default that could have come from its
-       bucket and publishes the change in one commit.
-     - Not built yet (audit, ALPM).
+     - Clearing a route slot must recompute every default that could have come from its bucket and publish the
+       change in one commit. Until the ALPM engine can do that, the audit reports an uncorrectable L3 or L2 word and
+       leaves it as stored.
+     - ``audit_digest`` (uncorrectable words counted), ``dv/unit/upd_audit`` (L2 and L3 left as stored). The
+       recompute is not built.
    * - R2-4
      - With 16 groups of one bank each, unequal groups (15 of 200 rules and one of 1,096) cannot hold 4K rules.
      - medium
@@ -140,7 +148,8 @@ known-issues list carries it.
      - medium
      - The ``pv_ready`` output shows when the pipe leaves reset, and ``pv_valid`` is ignored before. Reads of
        ``ID``, ``VERSION`` and ``STATUS`` are accepted during the sweep and every other AXI4-Lite access waits.
-     - ``reset_mid_traffic``.
+     - ``reset_mid_traffic``, ``reset_first_cycle`` (an access, a command and a parse vector in the first cycle after
+       reset and after the sweep).
    * - CR-1
      - The allocator model fills one uniform VRF behind 1,000 routes of another VRF to 85.0% of nominal and 4,000
        skewed VRFs to 83.5%, because an L1 entry's fixed pair of L2 buckets caps it at 32 pivots.

@@ -939,39 +939,82 @@ inserted earlier in the transaction can be modified or deleted again before the 
 
 A command reads the L2 rows of the L1 entry that covers the route, the route's L3 bucket and, for length 0, the VRF
 default word. If one of the words it reads is uncorrectable, it fails with ``UNCORRECTABLE``. Failure codes are
-checked in the order ``BAD_COMMAND``, ``UNSUPPORTED_MASK``, ``UNCORRECTABLE``, ``NOT_FOUND``, ``TABLE_FULL``, ``TXN_TOO_LARGE``, and
-a failed command changes nothing.
+checked in the order ``BAD_COMMAND``, ``UNSUPPORTED_MASK``, ``UNCORRECTABLE``, ``NOT_FOUND``, ``TABLE_FULL``,
+``TXN_TOO_LARGE``, and a failed command changes nothing. The engine plans the whole command on registered copies of
+the rows it read and checks every row, bucket and log row it needs before the first write.
 
 Each command adds at most two rows to the transaction log: one for the VRF default word, or one L3 row for an IPv4
 bucket and two for an IPv6 bucket. A row already holding a pending change of the open transaction is not added
-again. A command that needs more rows than the log has free fails with ``TXN_TOO_LARGE``.
+again. A command that needs more rows than the log has free fails with ``TXN_TOO_LARGE``. A bucket split or merge
+adds no log row, because its buckets are reached only through the next version of the L1 entry.
 
 Route placement
 ^^^^^^^^^^^^^^^
 
-In the current release each family has at most one L1 entry, of key length 0, created by the first route of that
-family. The first route of a VRF adds the VRF's pivot (key length 12) with a new bucket to that entry, and all routes
-of one VRF and family share that bucket of 16 routes. A modified route takes a second slot of its bucket until the
-commit settles. An L1 entry holds up to 64 pivots in up to four L2 rows, one per bank, so up to 64 VRFs per family
-hold routes at a time. An insert that needs a pivot, a bucket or a slot beyond these limits fails with
-``TABLE_FULL``. Bucket splits, L1 entry splits, pivot defaults and merges are not built in the current release.
+The placement follows the allocation policy (``doc/alpm_policy.rst``) with the limits of the current release. Each
+family has at most one L1 entry, of key length 0, created by the first route of that family, so a family holds at
+most 64 pivots in up to four L2 rows. The first route of a VRF adds the VRF's pivot (key length 12) with a new
+bucket. A route goes to the bucket of the longest pivot that covers it and takes a free slot there as a pending add.
+A modified route takes a second slot of its bucket until the commit settles, and a deleted route stays in its slot
+as a pending delete.
 
-A new pivot takes the lowest free slot of the entry's row in the lowest bank that has one. When every row of the
-entry is full, the entry takes a new row in the bank with the most free rows among the banks it does not use yet,
-the lower bank on a tie. An insert never leaves a bank with fewer than 8 free rows, and fails with ``TABLE_FULL``
-instead. A changed L2 row that the last commit made visible is written as a copy into a free row of the same bank,
-and the old row is freed when the transaction settles. A row first taken in the open transaction is rewritten in
-place.
+An insert that finds its bucket without a free slot splits the bucket. The heavy-path walk of the policy runs over
+the live routes of the bucket and the new route from the pivot, one key bit per cycle, and the winning node becomes
+a new pivot. Its routes are written to a new bucket, and the remaining routes to a second new bucket that the pivot
+takes in place of the old one. Both buckets hold their routes as committed routes packed from slot 0, and the old
+bucket is freed when the transaction settles. A bucket that the open transaction took is rewritten in place instead
+of copied. When the live routes and the new route fit in 16 slots, because pending deletes hold the remaining
+slots, the bucket is rewritten without a split.
 
-A delete that removes the last route of a bucket frees the bucket and removes its pivot. A row left without
+A new pivot of a split goes to the lowest free slot of the row holding the split pivot. A VRF pivot, or a split
+pivot whose row is full, takes the lowest free slot of the entry's row in the lowest bank that has one. When every
+row of the entry is full, the entry takes a new row in the bank with the most free rows among the banks it does not
+use yet, the lower bank on a tie. An insert never leaves a bank with fewer than 8 free rows. The L1 entry split of
+the policy is not built, so an insert that needs a 65th pivot of its family fails with ``TABLE_FULL``, as does an
+insert that finds no free bucket for its split.
+
+Every changed L2 row that the last commit made visible is written as a copy into a free row of the same bank, and
+the old row is freed when the transaction settles. A row first taken in the open transaction is rewritten in place.
+A command changes up to one row per bank, and the rows of all banks are written in the same cycle.
+
+A delete that removes the last live route of a bucket frees the bucket and removes its pivot. A row left without
 pivots is given back, and an L1 entry left without pivots is freed. Buckets and rows that the last commit made
 visible are freed when the transaction settles, and those first taken in the open transaction are freed at once.
-Such a delete rewrites the pivot's L2 row, and when that row is committed and its bank has no free row for the copy,
-the delete fails with ``TXN_TOO_LARGE``.
+When a delete must copy a committed row into a bank that has no free row, it fails with ``TXN_TOO_LARGE``.
 
-A new bucket is taken at the lowest free L3 row of its family. An IPv4 bucket is taken in half 0 before half 1 of
-its row, and an IPv6 bucket takes both halves of its row. Rows and buckets taken by an aborted transaction are freed
-by the abort.
+A delete that leaves live routes in its bucket tries a bucket merge. The anchor of the route's pivot is the longest
+shorter pivot of the entry that covers it. When the routes left and the live routes of the anchor's bucket number at
+most 16, they are written together as committed routes into a new bucket of the anchor, or into the anchor's bucket
+in place when the open transaction took it, and the route's pivot is removed. The deleted route is left out of the
+merged bucket instead of being marked, so the merge adds no log row. The old buckets are freed when the transaction
+settles. A merge that finds no free bucket, or whose row copies would leave a bank with fewer than 8 free rows, is
+dropped and the delete proceeds without it, so a delete never fails for a merge. A merge reads the anchor's bucket
+after the route's bucket, and a dropped merge reads the route's bucket again. L1 entry merges are not built.
+
+A new bucket is taken at the lowest free L3 row of its family, in half 0 before half 1 for IPv4. The second new
+bucket of a split is taken at the highest free row, in half 1 before half 0 for IPv4. An IPv6 bucket takes both
+halves of its row. Rows and buckets taken by an aborted transaction are freed by the abort.
+
+Pivot defaults
+^^^^^^^^^^^^^^
+
+A pivot carries the longest route of its entry that is shorter than the pivot and covers it, as a next hop and a key
+length (``def_valid``, ``def_len``, ``def_nexthop`` in ``kc_lpm_pivot_t``). A lookup whose bucket holds no matching
+route answers with that default (``lpm_source`` 2). The field ``def_len`` holds the default's key length, 12 plus
+the prefix length, and lookups ignore it. The engine keeps the defaults as follows:
+
+* An inserted or modified route *R* becomes the default of every pivot of its entry that *R* covers, that is longer
+  than *R*, and whose default is absent or not longer than *R*.
+* When *R* is deleted, every pivot whose default is *R* takes the longest live route of *R*'s bucket that covers *R*
+  and is shorter than it, else the default of *R*'s pivot.
+* The new pivot of a split takes the longest of the split routes that covers it and is shorter than it, else the
+  default of the split pivot.
+
+A bucket merge or the removal of an emptied pivot changes no other default.
+
+The default updates are part of the rows the command writes, so they become visible with the commit. The L1 default
+(``def_valid``, ``def_len``, ``def_nexthop`` in ``kc_lpm_l1_ver_t``) stays clear, because the only L1 entry of a
+family has key length 0.
 
 IPv4/IPv6 split
 ^^^^^^^^^^^^^^^
@@ -984,6 +1027,15 @@ otherwise answers ``TABLE_FULL`` and leaves the split unchanged. A row counts as
 it until the settle or abort that frees it. Lookups address buckets by number and never read the split, so a move
 needs no commit. ``SET_SPLIT`` is not part of the open transaction and is not undone by an abort. Moving buckets
 out of the way of the split is not built in the current release.
+
+Fill
+^^^^
+
+With one L1 entry per family, the fill is bounded by 64 buckets per family. The unit testbench's fill mode (plusarg
+``+fill``) inserts
+the IPv4 mix set of the allocation model (one VRF, seed 101) in transactions of 64 inserts and stops at the first
+failure, which is ``TABLE_FULL`` at 709 routes (0.54% of the nominal 131,072). The 85% target needs the L1 entry
+split.
 
 ACL tables
 ----------

@@ -6,9 +6,11 @@ after a fixed latency of 22 cycles. The tables live in SRAM with SECDED on every
 an ordered command stream in versioned transactions, so a lookup always sees the tables of exactly one committed
 epoch.
 
-This release has every lookup engine in RTL and wired into the top level: key builder, exact match, ALPM, ACL and the
-result merge, with multi-command transactions. The ALPM update engine is a first version without bucket splits, the
-aging scan is not yet connected to the command path, and the audit is not built (see [Known issues](#known-issues)).
+This release has every lookup engine and every maintenance function of the first release in RTL and wired into the
+top level: key builder, exact match, ALPM, ACL, the result merge, multi-command transactions, idle aging, `AUDIT` with
+scrub, and hit bits for the EM and ACL tables. The ALPM update engine splits buckets and grows L1 entries up to 64
+pivots, but does not yet split L1 entries, so the LPM fill target is missed by far (see
+[Known issues](#known-issues)).
 
 ## Block diagram
 
@@ -31,11 +33,14 @@ aging scan is not yet connected to the command path, and the audit is not built 
                              |                      |                       |
  +-------------+  commands  +--------------------------------------------------------------+
  | kc_host_cmd |----------->| kc_upd_ctrl: kc_upd_cmd (beats), kc_upd_txn (epoch, log,      |
- | AXI4-Stream |<-----------|   drain, settle, abort), kc_upd_em, kc_upd_rehash,            |
+ | AXI4-Stream |<-----------|   drain, settle, abort), kc_upd_aged, kc_upd_em, kc_upd_rehash,|
  +-------------+  receipts  |   kc_upd_lpm, kc_upd_acl                                      |
- +-------------+            +--------------------------------------------------------------+
- | kc_host_regs|  AXI4-Lite registers, profile window, 64-bit counters, error log and injection, irq
+                            +--------------------------------------------------------------+
+                            | kc_upd_audit (digest, scrub) | kc_upd_scan (aging) -> kc_hitmem |
+                            +--------------------------------------------------------------+
  +-------------+
+ | kc_host_regs|  AXI4-Lite registers, profile window, 64-bit counters, error log and injection, irq,
+ +-------------+  EM and ACL (kc_acl_hit) hit-bit windows
 ```
 
 ## Features in this release
@@ -50,8 +55,9 @@ aging scan is not yet connected to the command path, and the audit is not built 
   four banks, a 64-way pivot select, 16-route L3 buckets (two IPv4 buckets or one IPv6 bucket per row), a versioned
   VRF default table, and the fallback route, pivot default, L1 default, VRF default.
 - ALPM updates: `LPM_INSERT` and `LPM_DELETE` for both families and every length (length 0 in the VRF default table),
-  copy-on-write of L2 rows, in-place pending L3 slots, free-row and free-bucket bitmaps, and `SET_SPLIT` over free
-  rows. One L1 entry per family, one pivot and one 16-route bucket per VRF (no splits yet).
+  copy-on-write of L2 rows, in-place pending L3 slots, free-row and free-bucket bitmaps, bucket splits at the
+  policy's trie node, an L1 entry taking up to four L2 rows (64 pivots), pivot defaults for covering routes, bucket
+  merges and frees, and `SET_SPLIT` over free rows. One L1 entry per family (no L1 entry split yet).
 - ACL: 32 hashed banks of 64 rows assigned to up to 16 run-time groups by `ACL_GROUP`, a 256-entry flop ternary
   overflow array at fixed positions, lane winners and a 17-way priority merge (ties to the lower rule ID),
   `ACL_INSERT` and `ACL_DELETE` with k-choice placement by the least loaded row.
@@ -60,6 +66,13 @@ aging scan is not yet connected to the command path, and the audit is not built 
 - Transactions: `BEGIN` (with all-or-nothing), any mix of EM, LPM and ACL commands, `COMMIT` and `ABORT`, a 256-row
   transaction log with `TXN_TOO_LARGE`, one-cycle commit, drain, row-based settle and abort, flop arrays settled in
   parallel.
+- Idle aging: a scan over the EM hit and age bits at a set interval; an idle non-static entry is deleted in a
+  transaction of its own and reported in an `AGED` receipt that carries its key. Hit and age bits follow entries
+  moved by cuckoo chains, compaction and the rehash.
+- `AUDIT` of any table over a row range: CRC-32 digest sum of the live entries, live, corrected and uncorrectable
+  counts in a two-beat receipt, with corrected words rewritten and uncorrectable EM, VRF-default and ACL words
+  cleared.
+- ACL hit bits per bank slot and overflow entry, read 32 at a time through a register window.
 - Table memory: single-port banks in two sub-banks, a lookup port that is never refused, a maintenance port with
   same-row read sharing and write forwarding, read-modify-write with the poison rule, SECDED per slot in every table,
   error injection, and a fixed 3,072-cycle init sweep.
@@ -102,40 +115,57 @@ flow, `make alpm-policy` runs the ALPM allocator model and `make acl-placement` 
 | EM load factor at the first insert failure, 144-bit keys | 98.4% | at least 90% | `make test` (`em_fill_1`) |
 | EM load factor at the first insert failure, even mix | 95.9% | at least 90% | `make test` (`em_fill_2`) |
 | LPM fill before the first failure, allocator model | 93.3% to 105.4% of nominal over 16 route sets | at least 85% | `make alpm-policy` (model only, not the RTL) |
-| LPM fill before the first failure, RTL | not measured (no bucket splits yet) | at least 85% | |
-| 10,000 route updates under 75% lookup load | not measured | within 4,000,000 cycles | |
-| ACL rules held before the first failure | 4,096 or more in every group layout (worst 4,621) | 4,096 | `make acl-placement` (placement model) |
-| deliberate one-line faults caught | see `dv/mutants/mutants.tsv` and the known issues | 30 drawn, every one caught or proved equivalent | `make mutants` |
+| LPM fill before the first failure, RTL, IPv4 mix in one VRF | 709 routes, 0.54% of nominal (missed) | at least 85% | `make test` (`lpm_fill_ipv4`, a known failure) |
+| 10,000 route updates under 75% lookup load | UPDATE_RATE | within 4,000,000 cycles | `make test` (`lpm_update_rate_s1`) |
+| ACL rules held before the first failure, allocator model | 4,096 or more in every group layout (worst 4,621) | 4,096 | `make acl-placement` (placement model) |
+| ACL rules held at the top level under lookups, 15 groups of 200 and one of 1,096 | 4,096, first refusal at rule 5,647 | 4,096 | `make test` (`acl_fill_s1`) |
+| ACL rules held at the top level under lookups, halving group sizes | 4,096 with no refusal | 4,096 | `make test` (`acl_fill_halving_s1`) |
+| lookup units, setup slack at 2.5 ns, slow corner, before placement | `kc_resolve` +1,760 ps, `kc_keybld` +1,215 ps, `kc_em_lkp` +1,499 ps, `kc_lpm_lkp` +845 ps, `kc_lpm_l1` +909 ps; the ACL units not timed | at least 0 | `make synth-units` |
+| lookup-unit area before placement | `kc_resolve` 829 um2, `kc_keybld` 15,612 um2, `kc_em_lkp` 2,464 um2, `kc_lpm_lkp` 4,393 um2, `kc_lpm_l1` 98,182 um2, `kc_acl_lkp` 33,246 um2 | | `make synth-units` |
+| RAM macros at full size | 854 (368 `fakeram7_256x256`, 448 `fakeram7_64x256`, 6 `fakeram7_2048x39`, 17 `fakeregfile_128x64`, 15 `fakeregfile_64x64`) | every RAM over 4,096 bits | `make synth` (elaborated netlist) |
+| full-design cells, flops, area and slack | not obtained, synthesis ran out of memory | slack of at least 0 at 2.5 ns | `make synth` |
+| deliberate one-line faults caught | see `dv/mutants/mutants.tsv` and the known issues | every one caught or proved equivalent | `make mutants` |
 
-The synthesis figures of the previous release covered the exact-match design only and are no longer quoted. `make
-synth` has not been run on this release.
+Full-design `make synth` runs out of memory on a 24 GB machine during coarse synthesis. `make synth-units`
+synthesizes and times the lookup units one at a time, before placement and with an ideal clock.
 
 ## Known issues
 
 Features not built yet, and what they leave missing:
 
-- ALPM update engine: no bucket split, L1 entry split, pivot or L1 default maintenance, merge, or evacuation for
-  `SET_SPLIT`. Each family has one L1 entry, each VRF one pivot with one bucket of 16 routes, and at most 64 VRFs per
-  family hold routes. An insert past these limits is answered `TABLE_FULL`. The LPM fill and update-rate targets are
-  therefore not measured on the RTL, and `SET_SPLIT` moves the split only across free rows. Tests
-  `lpm_split_traffic`, `lpm_update_rate` and `lpm_set_split` are listed in `dv/tests/cases/known_fail.list`.
-- Aging: the scan unit `kc_upd_scan`, its registers and unit testbench exist, but the command path does not take its
-  aged entries, so the scan never steps and no `AGED` receipt is sent. Hit and age bits stay with the slot when a
-  cuckoo move or a compaction moves an entry.
-- `AUDIT` is not built and is answered `BAD_COMMAND`, so nothing clears an uncorrectable slot.
-- ACL hit bits per slot are not kept.
+- ALPM update engine: no L1 entry split or merge, no L1 default maintenance, no root pivots per VRF and no evacuation
+  for `SET_SPLIT`. Each family has one L1 entry of at most 64 pivots in four L2 rows, so at most 64 VRFs per family
+  hold routes and the IPv4 fill stops at 709 routes (0.54% of nominal, target 85%). An insert past these limits is
+  answered `TABLE_FULL`, and `SET_SPLIT` moves the split only across free rows. The plan stage of the engine (a
+  64-pivot image, route packing and the anchor search) is one cycle and has not been timed. Runs `lpm_fill_ipv4`,
+  LPM_KNOWN are listed in `dv/tests/cases/known_fail.list`.
+- An uncorrectable L2 or L3 word whose pending bits are read as set can still make the ALPM engine skip the log row
+  of a later command in that row, as it did for the VRF default word before it was fixed. Only the VRF case is tested
+  (`ecc_lpm`).
+- L2 rows freed by a settle keep their old pivots, so `AUDIT` of the L2 table counts them as live (38 live pivots
+  where 20 are reachable in `audit_digest`). The test checks only that the L2 result repeats between audits.
+- An uncorrectable L3 route slot or L2 pivot is reported by `AUDIT` but not cleared, because the engine cannot yet
+  recompute the defaults copied from the bucket (case R2-3 of `doc/design_review.rst`).
+- The aging scan makes no step while a rehash runs its rows or while commands arrive back to back. With
+  `AGING_INTERVAL` at 2, a step takes about 11 cycles, so one pass over the table takes about 90,000 cycles.
+- A compaction hands its hit-bit move over before its row write. If that write waits for its table port longer than
+  22 cycles, a late hit of the moved entry can land in the new key's slot without being counted.
 - The EM fill figures are measured in the update engine's unit testbench, with inserts batched and no lookup traffic,
   not at the top level. A rehash's placement cannot be predicted by the reference model, so from a `REHASH` until the
-  next reset the top-level model checks the keys and results of every lookup but not where entries sit.
-- A rehash that pauses on a full row and resumes after a delete is tested in the update engine's unit testbench
-  only, not at the top level.
-- Simulation speed: the top-level harness runs about ten times slower than before the ALPM and ACL engines (the 32
-  ACL banks dominate), and its C++ takes many minutes to compile.
-- Not run on this release: `make synth`, `make pnr`, `make coverage` and the gate-level check from unknown state. None
-  of the new units has been timed at 400 MHz.
+  next reset the top-level model checks the keys and results of every lookup but not where entries sit. Hit and age
+  bits moved by cuckoo chains are checked exactly only in the unit testbench `dv/unit/hitmem`.
+- Simulation speed: the top-level harness runs a few thousand cycles per second, and its C++ takes many minutes to
+  compile.
+- Synthesis: full-design synthesis does not complete on a 24 GB machine (Yosys was killed at 8.2 GB, 21.5 minutes into
+  coarse synthesis), so the design has no cell count, area or slack. `kc_acl_lkp` is synthesized but not timed, and
+  `kc_acl_ovf` and the update engines have no synthesis figures, so no ACL or update path has been checked at 400 MHz.
+  The two host command queues (64 x 65 bits) are flop arrays, not macros. Not run on this release: `make pnr`,
+  `make coverage` and the gate-level check from unknown state.
 - The formal proofs cover the FIFO, a table-memory bank, the stash and the command queues only (`doc/formal.rst`).
 - The harness does not check assertions in the first two clock edges after power-up, because a reset synchronizer that
-  powers up low gives the flops behind it no reset edge in simulation.
+  powers up low gives the flops behind it no reset edge in simulation. With some simulator seeds
+  (`+verilator+seed+3` or `4`) the bound checkers report failures in that window, which the harness ignores, so a
+  real failure there would be hidden too.
 - The protocol models leave out the rehash cursor and generation bit, all-or-nothing transactions, chains of more
   than one move, 144-bit entries and L2 copy-on-write (see `doc/protocol.rst`).
 - Mutants M11, M18 and M19 of `dv/mutants/mutants.tsv` survive their tests. Each is believed equivalent (an
@@ -143,5 +173,5 @@ Features not built yet, and what they leave missing:
   or covered by a new test. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`.
 - Rule IDs are unique only among rules with the same match. Two ACL rules with different matches and one rule ID can
   both win a tie, and the answer then names either.
-- Case R2-3 (audit and copied defaults) of `doc/design_review.rst` stays open until the audit and the ALPM defaults
-  are connected.
+- The update controller (`kc_upd_ctrl.sv`, 840 lines), `kc_upd_lpm.sv` (735 lines) and `kc_upd_rehash.sv` (691 lines)
+  are longer than the house limit of about 600 lines.
