@@ -168,9 +168,9 @@ Features not built yet, and what they leave missing:
   real failure there would be hidden too.
 - The protocol models leave out the rehash cursor and generation bit, all-or-nothing transactions, chains of more
   than one move, 144-bit entries and L2 copy-on-write (see `doc/protocol.rst`).
-- Mutants M11, M18 and M19 of `dv/mutants/mutants.tsv` survive their tests. Each is believed equivalent (an
-  out-of-range loop iteration, or the reset value of a flop that is loaded before use) but not yet proved with eqy
-  or covered by a new test. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`.
+- Mutants M11, M18, M19, M38 and M41 of `dv/mutants/mutants.tsv` survive their tests. Each is believed equivalent
+  (an out-of-range loop iteration, or the reset value of a flop that is loaded before use) but not yet proved with
+  eqy or covered by a new test. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`.
 - Rule IDs are unique only among rules with the same match. Two ACL rules with different matches and one rule ID can
   both win a tie, and the answer then names either.
 - The update controller (`kc_upd_ctrl.sv`, 840 lines), `kc_upd_lpm.sv` (735 lines) and `kc_upd_rehash.sv` (691 lines)
