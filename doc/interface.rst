@@ -1792,7 +1792,7 @@ nothing. The slave handles one read and one write at a time, and accepts ``AW`` 
      - ``AGING_CTRL``
      - RW
      - Bit 0 ``enable`` of the aging scan, reset 0. Bits 5:4 ``limit``, the age at which an entry is removed, 1 to 3,
-       reset 3. A limit of 0 is stored as 1. The scan does not step in this release (see `Hit and age bits`_).
+       reset 3. A limit of 0 is stored as 1 (see `Aging scan`_).
    * - 0x005C
      - ``AGING_INTERVAL``
      - RW
@@ -1919,7 +1919,7 @@ queue, so a snapshot taken while the receipt queue is backpressured can count re
      - Aborted transactions.
    * - 19
      - ``AGED``
-     - Entries removed by the aging scan (none in this release).
+     - Entries removed by the aging scan.
    * - 20
      - ``MNT_STALLS``
      - Cycles in which a maintenance access waited for a table port.

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -21,6 +22,8 @@ constexpr uint16_t kAgingStatus = KC_REG_AGING_STATUS;
 constexpr uint16_t kHitWinAddr = KC_REG_HIT_WIN_ADDR;
 constexpr uint16_t kHitWinData = KC_REG_HIT_WIN_DATA;
 constexpr uint64_t kPass = KC_AGING_STEPS;
+// lookup load while the scan runs; a step waits for cycles without a hit-bit update
+constexpr double kScanLoad = 0.3;
 
 uint32_t aging_ctrl(bool enable, int limit) {
   return (enable ? KC_AGING_ENABLE_MASK : 0u) | ((static_cast<uint32_t>(limit) << KC_AGING_LIMIT_SHIFT) & KC_AGING_LIMIT_MASK);
@@ -131,12 +134,70 @@ uint32_t entry_bits(Env& env, const kc::EmKey& key) {
   return out;
 }
 
-// keys put in the table by one batch, and the scan position before the batch
+// step of the scan that ages an entry's bits
+int entry_step(const kc::Location& where) {
+  return where.stash ? static_cast<int>(KC_AGING_ROW_STEPS) + where.entry : where.bank * kc::kRows + where.row;
+}
+
+// age of an entry placed before the scan started and never hit, with the scan at the given position
+uint32_t idle_age(uint64_t position, int step) {
+  const uint64_t steps = position / kPass + (position % kPass > static_cast<uint64_t>(step) ? 1 : 0);
+  return static_cast<uint32_t>(std::min<uint64_t>(steps, 3));
+}
+
+// a key whose first two candidate buckets, where an insert into a sparse table lands, lie in banks low and low + 1
+// at row min_row or above
+kc::EmKey key_in_banks(Env& env, bool wide, int low, int min_row = 0) {
+  for (;;) {
+    const kc::EmKey key = random_key(env.rng, wide);
+    const auto buckets = kc::em_candidates(key, env.model.seed_a(), env.model.seed_b());
+    if (buckets[0].bank / 2 == low / 2 && buckets[1].bank / 2 == low / 2 && buckets[0].row >= min_row) return key;
+  }
+}
+
+// static entries that were never hit hold hit bit 0 and the age of the steps of their row
+void check_idle_static(Env& env, const std::vector<kc::EmKey>& keys, const std::vector<kc::Location>& placed) {
+  for (size_t i = 0; i < keys.size(); ++i) {
+    const kc::Location where = env.model.locate(keys[i]);
+    expect(where.found && where.is_static, "an idle static entry left the table or lost its static flag");
+    const uint64_t before = scan_position(env.read(kAgingStatus));
+    const uint32_t bits = entry_bits(env, keys[i]);
+    const uint64_t after = scan_position(env.read(kAgingStatus));
+    const bool pair = keys[i].wide && !where.stash;
+    for (int h = 0; h < (pair ? 2 : 1); ++h)
+      expect((bits >> (3 * h) & 1) == 0,
+             format("idle static entry %s has its hit bit set (bits 0%o)", key_text(keys[i]).c_str(), bits));
+    if (pair)
+      expect((bits & 7) == (bits >> 3 & 7),
+             format("the two halves of %s hold different bits 0%o", key_text(keys[i]).c_str(), bits));
+
+    // a cuckoo move takes the age along from another row, so only entries that stayed put are counted
+    const bool moved = where.stash != placed[i].stash || where.bank != placed[i].bank || where.row != placed[i].row ||
+                       where.entry != placed[i].entry;
+    if (moved) continue;
+    const uint32_t age = bits >> 1 & 3;
+    const uint32_t low = idle_age(before, entry_step(where)), high = idle_age(after, entry_step(where));
+    expect(age >= low && age <= high,
+           format("idle static entry %s has age %u with the scan between steps %llu and %llu, expected %u to %u",
+                  key_text(keys[i]).c_str(), age, (unsigned long long)before, (unsigned long long)after, low, high));
+  }
+}
+
+// keys put in the table by one batch, with the scan positions before and after their placement
 struct Batch {
   std::vector<kc::EmKey> keys;
   int limit = 3;
   uint64_t placed_after = 0;
+  uint64_t placed_by = 0;
 };
+
+bool batch_aged(const AgingWatch& watch, const Batch& batch) {
+  for (const auto& key : batch.keys)
+    if (std::none_of(watch.aged.begin(), watch.aged.end(),
+                     [&](const AgingWatch::Aged& a) { return same_key(a.key, key); }))
+      return false;
+  return true;
+}
 
 void check_batch(const AgingWatch& watch, const Batch& batch, const std::string& name) {
   for (const auto& key : batch.keys) {
@@ -160,10 +221,67 @@ void check_batch(const AgingWatch& watch, const Batch& batch, const std::string&
   }
 }
 
-// lookups hold the scan in part, so the wait allows several times the interval per step
-void wait_steps(Env& env, const AgingWatch& watch, uint64_t target, uint32_t interval, const std::string& what) {
-  const uint64_t steps = target > watch.latest() ? target - watch.latest() : 0;
-  env.wait_until([&] { return watch.latest() >= target; }, 4 * interval * steps + 4 * kPass, what);
+// cycles per scan step over a stretch of lookup traffic with no command
+uint64_t measure_step_cycles(Env& env, const AgingWatch& watch, uint64_t span) {
+  expect(!watch.polls.empty(), "no AGING_STATUS read before the step rate was measured");
+  const AgingWatch::Poll from = watch.polls.back();
+  env.run(span);
+  const AgingWatch::Poll& to = watch.polls.back();
+  expect(to.position > from.position,
+         format("the scan made no step in %llu cycles of lookup traffic", (unsigned long long)span));
+  const uint64_t steps = to.position - from.position;
+  return (to.finished - from.ar + steps - 1) / steps;
+}
+
+// runs the scan under lookup traffic, with a command now and then, until done() holds or the scan reaches step last
+void scan_until(Env& env, const AgingWatch& watch, const std::vector<kc::EmKey>& active,
+                const std::function<bool()>& done, uint64_t last, uint64_t step_cycles, const std::string& what) {
+  const uint64_t steps = last > watch.latest() ? last - watch.latest() : 0;
+  const uint64_t give_up = env.cycle() + 4 * steps * step_cycles + 20000;
+  const uint64_t stall = 256 * step_cycles + 4096;
+  uint64_t next_command = env.cycle() + env.rng.range(2000, 6000);
+  uint64_t moved = env.cycle(), position = watch.latest();
+  while (!done() && watch.latest() < last) {
+    if (watch.latest() != position) {
+      position = watch.latest();
+      moved = env.cycle();
+    }
+    expect(env.cycle() < moved + stall,
+           format("%s: the scan stayed at step %llu from cycle %llu to %llu", what.c_str(),
+                  (unsigned long long)position, (unsigned long long)moved, (unsigned long long)env.cycle()));
+    expect(env.cycle() < give_up,
+           format("%s: the scan is at step %llu in cycle %llu, short of step %llu (measured %llu cycles a step)",
+                  what.c_str(), (unsigned long long)watch.latest(), (unsigned long long)env.cycle(),
+                  (unsigned long long)last, (unsigned long long)step_cycles));
+    if (env.cycle() >= next_command && !env.cmd.busy() && env.sb.receipts_outstanding() == 0) {
+      const kc::EmKey& k = active[env.rng.range(0, active.size() - 1)];
+      env.insert(k, env.rng.u32(), env.model.locate(k).is_static);
+      if (env.rng.chance(0.3)) env.remove(random_key(env.rng, false));
+      next_command = env.cycle() + env.rng.range(2000, 6000);
+    }
+    env.step();
+  }
+}
+
+// waits until every key of the batch has aged; a command that starts between the step of a row and its removals
+// postpones them by a pass, so the wait allows one pass beyond the limit
+void age_batch(Env& env, AgingWatch& watch, const Batch& batch, const std::vector<kc::EmKey>& active,
+               uint64_t step_cycles, const std::string& name) {
+  const uint64_t last = batch.placed_by + static_cast<uint64_t>(batch.limit + 1) * kPass + 64;
+  const uint64_t started = env.cycle(), from = watch.latest();
+  scan_until(env, watch, active, [&] { return batch_aged(watch, batch); }, last, step_cycles, name);
+
+  // a status read after the last notice bounds its step
+  uint64_t newest = 0;
+  for (const auto& a : watch.aged) newest = std::max(newest, a.cycle);
+  uint64_t position = 0;
+  env.wait_until([&] { return watch.position_after(newest, position); }, 4000, "an AGING_STATUS read");
+  std::printf("aging %s: %zu keys aged by step %llu in cycle %llu, placed between steps %llu and %llu, %llu cycles "
+              "a step\n",
+              name.c_str(), batch.keys.size(), (unsigned long long)watch.latest(), (unsigned long long)env.cycle(),
+              (unsigned long long)batch.placed_after, (unsigned long long)batch.placed_by,
+              (unsigned long long)((env.cycle() - started) / std::max<uint64_t>(1, watch.latest() - from)));
+  check_batch(watch, batch, name);
 }
 
 void aging_traffic(Env& env) {
@@ -198,26 +316,39 @@ void aging_traffic(Env& env) {
   // hit entries, static entries and absent keys under traffic
   std::vector<kc::EmKey> active, idle_static;
   for (int i = 0; i < 28; ++i) active.push_back(pool_key(env, i % 4 == 0));
-  for (int i = 0; i < 10; ++i) idle_static.push_back(random_key(env.rng, i % 3 == 0));
+  // the last two turn ageable at limit 1, in banks the scan reaches after the first batch
+  for (int i = 0; i < 10; ++i)
+    idle_static.push_back(i < 8 ? random_key(env.rng, i % 3 == 0) : key_in_banks(env, i % 3 == 0, 2, 256));
   traffic->keys = active;
   for (int i = 0; i < 12; ++i) traffic->keys.push_back(random_key(env.rng, i & 1));
   traffic->random_share = 0.05;
-  env.lookups(traffic_source(env, traffic), 0.6);
+  env.lookups(traffic_source(env, traffic), kScanLoad);
   for (const auto& k : active) env.insert(k, env.rng.u32(), env.rng.chance(0.2));
   for (const auto& k : idle_static) env.insert(k, env.rng.u32(), true);
+
+  // sixteen static keys of one bucket set fill its buckets, so that a seventeenth goes to the stash
+  std::vector<kc::EmKey> fillers = same_crc_keys(random_key(env.rng, false), 17, env.rng);
+  const kc::EmKey stash_key = fillers.back();
+  fillers.pop_back();
+  for (const auto& k : fillers) env.insert(k, env.rng.u32(), true);
   env.wait_commands();
+  std::vector<kc::Location> static_places, filler_places;
+  for (const auto& k : idle_static) static_places.push_back(env.model.locate(k));
+  for (const auto& k : fillers) filler_places.push_back(env.model.locate(k));
   watch->never = active;
   watch->never.insert(watch->never.end(), idle_static.begin(), idle_static.end());
+  watch->never.insert(watch->never.end(), fillers.begin(), fillers.end());
+  env.expect_reg(kAgingStatus, 0);
   env.on_cycle = [&env, watch] { poll_scan(env, *watch); };
 
-  // first batch at limit 2; two of it turn static and three are deleted before they age
+  // first batch at limit 2 in banks 0 and 1; two of it turn static and three are deleted before they age
   env.write(kAgingCtrl, aging_ctrl(true, 2));
   env.expect_reg(kAgingCtrl, aging_ctrl(true, 2), KC_AGING_ENABLE_MASK | KC_AGING_LIMIT_MASK);
   Batch first;
   first.limit = 2;
   first.placed_after = scan_position(env.read(kAgingStatus));
   std::vector<kc::EmKey> idle;
-  for (int i = 0; i < 30; ++i) idle.push_back(random_key(env.rng, i % 4 == 1));
+  for (int i = 0; i < 30; ++i) idle.push_back(key_in_banks(env, i % 4 == 1, 0, 128));
   for (const auto& k : idle) env.insert(k, env.rng.u32());
   std::vector<CommandPtr> early_deletes;
   for (int i = 0; i < 3; ++i) early_deletes.push_back(env.remove(idle[i]));
@@ -225,59 +356,77 @@ void aging_traffic(Env& env) {
     env.insert(idle[i], 0x5a5a00 + i, true);
     watch->never.push_back(idle[i]);
   }
-  // seventeen keys of one bucket set, so that one of them overflows into the stash
-  const auto crowd = same_crc_keys(random_key(env.rng, false), 17, env.rng);
-  for (const auto& k : crowd) env.insert(k, env.rng.u32());
   env.wait_commands();
+  first.placed_by = scan_position(env.read(kAgingStatus));
   for (const auto& c : early_deletes) expect(env.receipt_of(c).got.code == rc::kOk, "an early delete was refused");
   first.keys.assign(idle.begin() + 5, idle.end());
-  first.keys.insert(first.keys.end(), crowd.begin(), crowd.end());
-  expect(std::any_of(crowd.begin(), crowd.end(), [&](const kc::EmKey& k) { return env.model.locate(k).stash; }),
-         "no key of the crowded bucket set went to the stash");
-  env.wait_until([&] { return watch->latest() > first.placed_after; }, 2 * kPass, "the aging scan to step");
+  env.wait_until([&] { return watch->latest() > first.placed_by; }, 20000, "the aging scan to step");
+
+  // the step rate under this traffic sizes every later wait
+  const uint64_t step_cycles = measure_step_cycles(env, *watch, 4096);
+  std::printf("aging: %llu cycles a step, %llu cycles a pass\n", (unsigned long long)step_cycles,
+              (unsigned long long)(step_cycles * kPass));
+
+  // limit 1 over the stash steps of this pass only, for an entry placed in the stash shortly before them; the first
+  // batch has taken one step and must take its second at limit 2 again
+  const uint64_t pass_start = first.placed_by / kPass * kPass;
+  scan_until(
+      env, *watch, active, [] { return false; }, pass_start + KC_AGING_ROW_STEPS - 160, step_cycles,
+      "the end of the rows at limit 2");
+  env.write(kAgingCtrl, aging_ctrl(true, 1));
+  Batch stashed;
+  stashed.limit = 1;
+  stashed.placed_after = scan_position(env.read(kAgingStatus));
+  stashed.keys = {stash_key};
+  env.insert(stash_key, env.rng.u32());
+  env.wait_commands();
+  stashed.placed_by = scan_position(env.read(kAgingStatus));
+  const kc::Location stash_place = env.model.locate(stash_key);
+  expect(stash_place.stash, "the seventeenth key of a full bucket set did not go to the stash");
+  expect(stashed.placed_by < pass_start + static_cast<uint64_t>(entry_step(stash_place)),
+         format("the scan reached stash entry %d before its insert", stash_place.entry));
+  age_batch(env, *watch, stashed, active, step_cycles, "limit 1 in the stash");
+  env.write(kAgingCtrl, aging_ctrl(true, 2));
+  const uint64_t back = scan_position(env.read(kAgingStatus));
+  int first_step = kc::kBanks * kc::kRows;
+  for (const auto& k : first.keys) {
+    const kc::Location where = env.model.locate(k);
+    if (where.found) first_step = std::min(first_step, entry_step(where));
+  }
+  expect(back < pass_start + kPass + static_cast<uint64_t>(first_step),
+         format("limit 2 was set again with the scan at step %llu, past the first batch at step %d of the pass",
+                (unsigned long long)back, first_step));
 
   // commands keep arriving while the scan runs
-  const uint64_t first_target = first.placed_after + (first.limit + 2) * kPass;
-  while (watch->latest() < first_target) {
-    env.run(env.rng.range(2000, 6000));
-    const kc::EmKey& k = active[env.rng.range(0, active.size() - 1)];
-    env.insert(k, env.rng.u32(), env.model.locate(k).is_static);
-    if (env.rng.chance(0.3)) env.remove(random_key(env.rng, false));
-    env.wait_commands();
-    expect(env.cycle() < 40 * kPass, "the scan made too little progress under traffic");
-  }
-  wait_steps(env, *watch, first_target, interval, "two more passes of the scan");
-  check_batch(*watch, first, "limit 2");
+  age_batch(env, *watch, first, active, step_cycles, "limit 2");
+  check_idle_static(env, idle_static, static_places);
+  check_idle_static(env, fillers, filler_places);
 
-  // static idle entries keep hit bit 0 at the top age
-  for (int i = 0; i < 3; ++i) {
-    const uint32_t bits = entry_bits(env, idle_static[i]);
-    const uint32_t want = idle_static[i].wide ? 066 : 06;
-    expect(bits == want, format("hit and age bits 0%o of the idle static entry %s, expected 0%o", bits,
-                                key_text(idle_static[i]).c_str(), want));
-  }
-
-  // second batch at limit 1, with static entries turned ageable
+  // second batch at limit 1 in banks 2 and 3, which the scan has not reached in this pass, with two static entries
+  // turned ageable
   env.write(kAgingCtrl, aging_ctrl(true, 1));
+  env.expect_reg(kAgingCtrl, aging_ctrl(true, 1), KC_AGING_ENABLE_MASK | KC_AGING_LIMIT_MASK);
   Batch second;
   second.limit = 1;
   second.placed_after = scan_position(env.read(kAgingStatus));
-  for (int i = 0; i < 14; ++i) second.keys.push_back(random_key(env.rng, i % 3 == 0));
+  for (int i = 0; i < 14; ++i) second.keys.push_back(key_in_banks(env, i % 3 == 0, 2, 256));
   for (const auto& k : second.keys) env.insert(k, env.rng.u32());
   for (int i = 0; i < 2; ++i) {
     const kc::EmKey k = idle_static.back();
     idle_static.pop_back();
+    static_places.pop_back();
     env.insert(k, 0x00c0de + i, false);
     second.keys.push_back(k);
     watch->never.erase(std::find_if(watch->never.begin(), watch->never.end(),
                                     [&](const kc::EmKey& x) { return same_key(x, k); }));
   }
   env.wait_commands();
-  const uint64_t second_target = second.placed_after + (second.limit + 2) * kPass;
-  wait_steps(env, *watch, second_target, interval, "three passes at limit 1");
-  check_batch(*watch, second, "limit 1");
-  expect(watch->aged.size() == first.keys.size() + second.keys.size(),
-         format("%zu AGED notices, expected %zu", watch->aged.size(), first.keys.size() + second.keys.size()));
+  second.placed_by = scan_position(env.read(kAgingStatus));
+  age_batch(env, *watch, second, active, step_cycles, "limit 1");
+  const size_t batches = first.keys.size() + stashed.keys.size() + second.keys.size();
+  expect(watch->aged.size() == batches, format("%zu AGED notices, expected %zu", watch->aged.size(), batches));
+  check_idle_static(env, idle_static, static_places);
+  check_idle_static(env, fillers, filler_places);
 
   // steps start at least the interval apart
   for (size_t i = 1; i < watch->polls.size(); ++i) {
@@ -320,6 +469,7 @@ void aging_traffic(Env& env) {
   const size_t aged = watch->aged.size();
   for (const auto& k : active) expect(env.model.locate(k).found, "a hit entry left the table");
   for (const auto& k : idle_static) expect(env.model.locate(k).found, "a static entry left the table");
+  for (const auto& k : fillers) expect(env.model.locate(k).found, "a static entry left the table");
 
   // counters
   const auto s = env.snapshot();
@@ -709,7 +859,7 @@ void audit_digest(Env& env) {
 }
 
 const TestRegistrar registrar{
-    {"aging_traffic", aging_traffic, 1500000},
+    {"aging_traffic", aging_traffic, 500000},
     {"audit_digest", audit_digest, 1500000},
 };
 

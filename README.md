@@ -147,7 +147,10 @@ Features not built yet, and what they leave missing:
 - An uncorrectable L3 route slot or L2 pivot is reported by `AUDIT` but not cleared, because the engine cannot yet
   recompute the defaults copied from the bucket (case R2-3 of `doc/design_review.rst`).
 - The aging scan makes no step while a rehash runs its rows or while commands arrive back to back. With
-  `AGING_INTERVAL` at 2, a step takes about 11 cycles, so one pass over the table takes about 90,000 cycles.
+  `AGING_INTERVAL` at 2, a step takes about 12 cycles, so one pass over the table takes about 100,000 cycles, and
+  about 33 cycles once the ages of empty slots have reached the limit (measured in `aging_traffic`). The scan does
+  not read the table, so it offers every slot whose age has reached the limit, and the controller reads the row of
+  each to skip the empty ones. Age saturation at 3 is not tested at the top level.
 - A compaction hands its hit-bit move over before its row write. If that write waits for its table port longer than
   22 cycles, a late hit of the moved entry can land in the new key's slot without being counted.
 - The EM fill figures are measured in the update engine's unit testbench, with inserts batched and no lookup traffic,
