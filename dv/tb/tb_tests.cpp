@@ -2267,6 +2267,8 @@ void lpm_update_rate(Env& env) {
       present.pop_back();
     }
     throttle(env, 48);
+    // a refusal already decides the run, so it ends there rather than at the runner's time-out
+    if (env.model.unpredicted().lpm_table_full > 0) expect_quiet_tables(env);
   }
   env.wait_commands(8000000);
   const uint64_t cycles = env.cycle() - start;

@@ -116,7 +116,7 @@ flow, `make alpm-policy` runs the ALPM allocator model and `make acl-placement` 
 | EM load factor at the first insert failure, even mix | 95.9% | at least 90% | `make test` (`em_fill_2`) |
 | LPM fill before the first failure, allocator model | 93.3% to 105.4% of nominal over 16 route sets | at least 85% | `make alpm-policy` (model only, not the RTL) |
 | LPM fill before the first failure, RTL, IPv4 mix in one VRF | 709 routes, 0.54% of nominal (missed) | at least 85% | `make test` (`lpm_fill_ipv4`, a known failure) |
-| 10,000 route updates under 75% lookup load | UPDATE_RATE | within 4,000,000 cycles | `make test` (`lpm_update_rate_s1`) |
+| 10,000 route updates under 75% lookup load | not measured: the mix over 64 VRFs needs more than 64 pivots per family and is refused without the L1 entry split | within 4,000,000 cycles | `make test` (`lpm_update_rate_s1`, a known failure) |
 | ACL rules held before the first failure, allocator model | 4,096 or more in every group layout (worst 4,621) | 4,096 | `make acl-placement` (placement model) |
 | ACL rules held at the top level under lookups, 15 groups of 200 and one of 1,096 | 4,096, first refusal at rule 5,647 | 4,096 | `make test` (`acl_fill_s1`) |
 | ACL rules held at the top level under lookups, halving group sizes | 4,096 with no refusal | 4,096 | `make test` (`acl_fill_halving_s1`) |
@@ -137,8 +137,9 @@ Features not built yet, and what they leave missing:
   for `SET_SPLIT`. Each family has one L1 entry of at most 64 pivots in four L2 rows, so at most 64 VRFs per family
   hold routes and the IPv4 fill stops at 709 routes (0.54% of nominal, target 85%). An insert past these limits is
   answered `TABLE_FULL`, and `SET_SPLIT` moves the split only across free rows. The plan stage of the engine (a
-  64-pivot image, route packing and the anchor search) is one cycle and has not been timed. Runs `lpm_fill_ipv4`,
-  LPM_KNOWN are listed in `dv/tests/cases/known_fail.list`.
+  64-pivot image, route packing and the anchor search) is one cycle and has not been timed. Runs of `lpm_fill_ipv4`,
+  `lpm_update_rate`, `lpm_set_split`, `lpm_vrfs`, `lpm_nested` and `lpm_defaults` are listed in
+  `dv/tests/cases/known_fail.list`.
 - An uncorrectable L2 or L3 word whose pending bits are read as set can still make the ALPM engine skip the log row
   of a later command in that row, as it did for the VRF default word before it was fixed. Only the VRF case is tested
   (`ecc_lpm`).
