@@ -140,9 +140,9 @@ Features not built yet, and what they leave missing:
   64-pivot image, route packing and the anchor search) is one cycle and has not been timed. Runs of `lpm_fill_ipv4`,
   `lpm_update_rate`, `lpm_set_split`, `lpm_vrfs`, `lpm_nested` and `lpm_defaults` are listed in
   `dv/tests/cases/known_fail.list`.
-- An uncorrectable L2 or L3 word whose pending bits are read as set can still make the ALPM engine skip the log row
-  of a later command in that row, as it did for the VRF default word before it was fixed. Only the VRF case is tested
-  (`ecc_lpm`).
+- The ALPM engine ignores the pending bit of an uncorrectable VRF default word when it decides whether the row is
+  already in the transaction log (`ecc_lpm`). Whether an uncorrectable L2 or L3 word can make it skip a log row in
+  the same way has not been examined or tested.
 - L2 rows freed by a settle keep their old pivots, so `AUDIT` of the L2 table counts them as live (38 live pivots
   where 20 are reachable in `audit_digest`). The test checks only that the L2 result repeats between audits.
 - An uncorrectable L3 route slot or L2 pivot is reported by `AUDIT` but not cleared, because the engine cannot yet
