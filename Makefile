@@ -15,7 +15,7 @@ TB_SRC    := $(wildcard dv/tb/*.cpp) dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
-.PHONY: all lint test elab model mutants mutants-draw alpm-policy clean
+.PHONY: all lint test elab model mutants mutants-top mutants-draw alpm-policy clean
 
 all: lint test elab
 
@@ -91,8 +91,13 @@ include dv/acl/acl.mk
 include syn/synth.mk
 include dv/formal/formal.mk
 
+# ci runs the mutants that a unit testbench catches; those caught only at the top level each need a build of the
+# harness and run outside ci
 mutants:
-	bash dv/mutants/run.sh $(BUILD)/mutants $$(( ($(JOBS) + 1) / 2 ))
+	bash dv/mutants/run.sh $(BUILD)/mutants $$(( ($(JOBS) + 1) / 2 )) unit
+
+mutants-top:
+	bash dv/mutants/run.sh $(BUILD)/mutants-top $$(( ($(JOBS) + 1) / 2 )) top
 
 mutants-draw:
 	bash dv/mutants/draw.sh

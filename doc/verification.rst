@@ -163,9 +163,13 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn by ``dv/mutants/draw.sh`` with ``shuf``
 from the units' RTL, half of them on control lines, each with the tests that must catch it. ``make mutants`` applies
-each fault to a copy of the tree, builds it and runs its tests there. A fault that builds and is not caught fails the
-target unless ``dv/mutants/waivers.tsv`` waives it with a reason. Rows are never redrawn. Later draws only add rows
-for units whose tests have just started to pass.
+each fault that a unit testbench must catch to a copy of the tree, builds it and runs its tests there, and this is
+the set that CI runs. ``make mutants-top`` does the same for the faults that only top-level tests catch. Each of those
+needs its own build of the top-level harness, about 20 minutes of compilation on eight cores, so they run outside
+CI. A fault that builds and is not caught, or whose run passes its wall-clock limit, fails the target unless
+``dv/mutants/waivers.tsv`` waives it with a reason or ``dv/mutants/known_survivors.tsv`` lists it as a known issue.
+A build that fails is never counted as caught. Rows are never redrawn. Later draws only add rows for units whose
+tests have just started to pass.
 
 Coverage
 --------

@@ -5,6 +5,9 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 build=$(realpath -m "${1:-build/mutants}")
 jobs=${2:-4}
+# unit: rows caught by a unit testbench; top: rows caught by top-level tests, each of which needs its own harness
+# build; all: both
+scope=${3:-all}
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 known=dv/mutants/known_survivors.tsv
@@ -35,7 +38,7 @@ mutate_one() {
     *) target=build/tb/Vkc_alpm ;;
   esac
   cmd="$target +verilator+rand+reset+2 +verilator+seed+1"
-  case "$test" in unit_*) ;; *) cmd="$cmd +test=$test +seed=1" ;; esac
+  case "$test" in unit_*) ;; *) cmd="$cmd +test=$test +seed=1 +first_fail=1" ;; esac
 
   if ! (cd "$work" && OBJCACHE=ccache CCACHE_DIR="$build/ccache" CCACHE_BASEDIR="$work" \
     make -s BUILD=build JOBS=2 TB_OPT=-O0 "$target" >build.log 2>&1); then
@@ -54,7 +57,13 @@ mutate_one() {
 export -f mutate_one
 
 [ -s "$table" ] || { echo "no mutant table"; exit 1; }
-awk -F'\t' '$1 ~ /^M[0-9]+$/ {print $1}' "$table" |
+case "$scope" in unit | top | all) ;; *) echo "unknown scope: $scope"; exit 1 ;; esac
+select_rows() {
+  awk -F'\t' -v scope="$scope" '$1 ~ /^M[0-9]+$/ {
+    unit = ($8 ~ /^unit_/)
+    if (scope == "all" || (scope == "unit" && unit) || (scope == "top" && !unit)) print $1 }' "$table"
+}
+select_rows |
   xargs -P "$jobs" -I{} bash -c 'mutate_one "$0" "$1"' "$build" {} | sort >"$build/summary"
 
 killed=0
@@ -78,6 +87,7 @@ while read -r id verdict; do
       ;;
   esac
 done <"$build/summary"
-rows=$(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table" | wc -l)
-echo "mutants: $rows run, $killed killed"
+rows=$(select_rows | wc -l)
+[ "$rows" -gt 0 ] || { echo "no mutant in scope $scope"; exit 1; }
+echo "mutants ($scope): $rows run, $killed killed"
 [ "$bad" -eq 0 ] && [ "$(wc -l <"$build/summary")" -eq "$rows" ]

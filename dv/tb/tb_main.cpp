@@ -43,7 +43,7 @@ int main(int argc, char** argv) {
   const std::string test_arg = plusarg(argc, argv, "test", "");
   const uint64_t seed = std::strtoull(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0);
   if (test_arg.empty()) {
-    std::printf("usage: %s +test=NAME[,NAME...]|all +seed=N [+verbose=1]\ntests:", argv[0]);
+    std::printf("usage: %s +test=NAME[,NAME...]|all +seed=N [+verbose=1] [+first_fail=1]\ntests:", argv[0]);
     for (const auto& t : tb::test_cases()) std::printf(" %s", t.name);
     std::printf("\n0 passed, 1 failed\n");
     return 2;
@@ -108,6 +108,7 @@ int main(int argc, char** argv) {
       ++failed;
     }
     std::fflush(stdout);
+    if (failed > 0 && plusarg(argc, argv, "first_fail", "0") != "0") break;
   }
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;

@@ -102,8 +102,9 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYos
 make lint test elab formal mutants
 ```
 
-This is the command that CI runs. Outside CI, `make model` runs the Murphi protocol models (it needs rumur),
-`make coverage` measures line and branch coverage, `make synth` synthesizes and times the design with the OpenROAD
+This is the command that CI runs. Outside CI, `make mutants-top` runs the deliberate faults that only top-level
+tests catch, `make model` runs the Murphi protocol models (it needs rumur), `make coverage` measures line and branch
+coverage, `make synth` and `make synth-units` synthesize and time the design and its lookup units with the OpenROAD
 flow, `make alpm-policy` runs the ALPM allocator model and `make acl-placement` the ACL placement model.
 
 ## Measured results
@@ -124,7 +125,7 @@ flow, `make alpm-policy` runs the ALPM allocator model and `make acl-placement` 
 | lookup-unit area before placement | `kc_resolve` 829 um2, `kc_keybld` 15,612 um2, `kc_em_lkp` 2,464 um2, `kc_lpm_lkp` 4,393 um2, `kc_lpm_l1` 98,182 um2, `kc_acl_lkp` 33,246 um2 | | `make synth-units` |
 | RAM macros at full size | 854 (368 `fakeram7_256x256`, 448 `fakeram7_64x256`, 6 `fakeram7_2048x39`, 17 `fakeregfile_128x64`, 15 `fakeregfile_64x64`) | every RAM over 4,096 bits | `make synth` (elaborated netlist) |
 | full-design cells, flops, area and slack | not obtained, synthesis ran out of memory | slack of at least 0 at 2.5 ns | `make synth` |
-| deliberate one-line faults caught | see `dv/mutants/mutants.tsv` and the known issues | every one caught or proved equivalent | `make mutants` |
+| deliberate one-line faults caught | see `dv/mutants/mutants.tsv` and the known issues | every one caught or proved equivalent | `make mutants` (unit testbenches), `make mutants-top` (top-level tests) |
 
 Full-design `make synth` runs out of memory on a 24 GB machine during coarse synthesis. `make synth-units`
 synthesizes and times the lookup units one at a time, before placement and with an ideal clock.
@@ -172,6 +173,10 @@ Features not built yet, and what they leave missing:
   real failure there would be hidden too.
 - The protocol models leave out the rehash cursor and generation bit, all-or-nothing transactions, chains of more
   than one move, 144-bit entries and L2 copy-on-write (see `doc/protocol.rst`).
+- CI runs only the mutants that unit testbenches catch. The 12 that only top-level tests catch (M01 to M03, M08 to
+  M11, M13, M20 to M22 and M31) each need a build of the top-level harness and run with `make mutants-top`, outside
+  CI. They were last run in full on the previous release, where each was caught, waived (M08, M13) or a listed
+  survivor (M11). On this release their run was started but had not finished when the release was cut.
 - Mutants M11, M18, M19, M38 and M41 of `dv/mutants/mutants.tsv` survive their tests. Each is believed equivalent
   (an out-of-range loop iteration, or the reset value of a flop that is loaded before use) but not yet proved with
   eqy or covered by a new test. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`.
