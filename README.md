@@ -176,7 +176,8 @@ Features not built yet, and what they leave missing:
 - CI runs only the mutants that unit testbenches catch. The 12 that only top-level tests catch (M01 to M03, M08 to
   M11, M13, M20 to M22 and M31) each need a build of the top-level harness and run with `make mutants-top`, outside
   CI. They were last run in full on the previous release, where each was caught, waived (M08, M13) or a listed
-  survivor (M11). On this release their run was started but had not finished when the release was cut.
+  survivor (M11). M31 is new in this release and was caught in a run of the new rows. On this release the full run
+  was started but had not finished when the release was cut.
 - Mutants M11, M18, M19, M38 and M41 of `dv/mutants/mutants.tsv` survive their tests. Each is believed equivalent
   (an out-of-range loop iteration, or the reset value of a flop that is loaded before use) but not yet proved with
   eqy or covered by a new test. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`.
