@@ -941,22 +941,24 @@ A command reads the L2 rows of the L1 entry that covers the route, the route's L
 default word. If one of the words it reads is uncorrectable, it fails with ``UNCORRECTABLE``. Failure codes are
 checked in the order ``BAD_COMMAND``, ``UNSUPPORTED_MASK``, ``UNCORRECTABLE``, ``NOT_FOUND``, ``TABLE_FULL``,
 ``TXN_TOO_LARGE``, and a failed command changes nothing. The engine plans the whole command on registered copies of
-the rows it read and checks every row, bucket and log row it needs before the first write.
+the rows it read and checks every row, bucket, L1 entry and log row it needs before the first write.
 
 Each command adds at most two rows to the transaction log: one for the VRF default word, or one L3 row for an IPv4
 bucket and two for an IPv6 bucket. A row already holding a pending change of the open transaction is not added
-again. A command that needs more rows than the log has free fails with ``TXN_TOO_LARGE``. A bucket split or merge
-adds no log row, because its buckets are reached only through the next version of the L1 entry.
+again. A command that needs more rows than the log has free fails with ``TXN_TOO_LARGE``. Bucket splits and merges,
+entry splits and L1 default changes add no log row, because their rows and buckets are reached only through the
+next version of an L1 entry or through a new L1 entry.
 
 Route placement
 ^^^^^^^^^^^^^^^
 
-The placement follows the allocation policy (``doc/alpm_policy.rst``) with the limits of the current release. Each
-family has at most one L1 entry, of key length 0, created by the first route of that family, so a family holds at
-most 64 pivots in up to four L2 rows. The first route of a VRF adds the VRF's pivot (key length 12) with a new
-bucket. A route goes to the bucket of the longest pivot that covers it and takes a free slot there as a pending add.
-A modified route takes a second slot of its bucket until the commit settles, and a deleted route stays in its slot
-as a pending delete.
+The placement follows the allocation policy (``doc/alpm_policy.rst``). A route lives in the bucket of the longest
+pivot covering it among the pivots of the longest L1 entry covering it. The first route of a family that no L1 entry
+covers creates an L1 entry of key length 0, which spans every VRF. Under an entry shorter than 12 bits, the first
+route of a VRF adds the VRF's pivot (key length 12) with a new bucket. An entry of 12 bits or more keeps a root pivot
+equal to its key. A route goes to the bucket of its pivot and takes a free slot there as a pending add. A modified
+route takes a second slot of its bucket until the commit settles, and a deleted route stays in its slot as a pending
+delete. A pivot without a bucket (an emptied root) takes a new bucket for its next route.
 
 An insert that finds its bucket without a free slot splits the bucket. The heavy-path walk of the policy runs over
 the live routes of the bucket and the new route from the pivot, one key bit per cycle, and the winning node becomes
@@ -969,52 +971,90 @@ slots, the bucket is rewritten without a split.
 A new pivot of a split goes to the lowest free slot of the row holding the split pivot. A VRF pivot, or a split
 pivot whose row is full, takes the lowest free slot of the entry's row in the lowest bank that has one. When every
 row of the entry is full, the entry takes a new row in the bank with the most free rows among the banks it does not
-use yet, the lower bank on a tie. An insert never leaves a bank with fewer than 8 free rows. The L1 entry split of
-the policy is not built, so an insert that needs a 65th pivot of its family fails with ``TABLE_FULL``, as does an
-insert that finds no free bucket for its split.
+use yet, the lower bank on a tie. An insert never leaves a bank with fewer than 8 free rows.
 
-Every changed L2 row that the last commit made visible is written as a copy into a free row of the same bank, and
-the old row is freed when the transaction settles. A row first taken in the open transaction is rewritten in place.
-A command changes up to one row per bank, and the rows of all banks are written in the same cycle.
+Entry split
+^^^^^^^^^^^
 
-A delete that removes the last live route of a bucket frees the bucket and removes its pivot. A row left without
-pivots is given back, and an L1 entry left without pivots is freed. Buckets and rows that the last commit made
-visible are freed when the transaction settles, and those first taken in the open transaction are freed at once.
-When a delete must copy a committed row into a bank that has no free row, it fails with ``TXN_TOO_LARGE``.
+When the new pivot of an insert finds no slot and the entry cannot grow, because it holds four rows or no bank keeps
+the reserve, the entry is split and the insert starts again on the split entries. The heavy-path walk runs over the
+pivot keys of the entry from its L1 key, one key bit per cycle with 64 prefix compares and a population count, and
+counts a pivot equal to a node as under it. A node is a candidate when it is shorter than 12 bits or equal to a pivot
+key, and when both it and the rest of the entry hold 1 to 63 pivots. The candidate closest to half of the pivots
+wins, the shorter one on a tie.
+
+The winning node becomes the key of a new L1 entry, taken at the lowest free L1 index. The pivots at or under the
+node move to the new entry with their buckets, so no L3 row is written, and the pivot equal to the node becomes the
+new entry's root. The remaining pivots are packed into new rows of the old entry and the moved pivots into new rows
+of the new entry, 16 to a row in ascending order of their old bank and slot. The banks of each pack are chosen one
+at a time with the rule for a new row, the old entry's first, and every old row of the entry is freed (after settle
+when the last commit made it visible, at once otherwise). The old entry's next version and the new entry, which is
+pending until the commit, are written in two rounds, one L1 write and up to four L2 row writes each.
+
+The split is checked before its first write. It needs a winning node, a free L1 entry, the rows of both packs with
+the reserve kept in every bank, and a bank for one more row when the entry that will receive the insert's pivot is
+packed into full rows. An insert that would still fail after the split for a bucket or log row fails before it,
+so a failed insert leaves the entries unchanged. An insert splits at most one entry.
+
+Delete
+^^^^^^
+
+A delete that removes the last live route of a bucket frees the bucket and removes its pivot. The root pivot of an
+entry of 12 bits or more keeps its slot and loses only its bucket. A row left without pivots is given back, and an
+entry shorter than 12 bits left without pivots is freed. Buckets and rows that the last commit made visible are
+freed when the transaction settles, and those first taken in the open transaction are freed at once. When a delete
+must copy a committed row into a bank that has no free row, it fails with ``TXN_TOO_LARGE``.
 
 A delete that leaves live routes in its bucket tries a bucket merge. The anchor of the route's pivot is the longest
-shorter pivot of the entry that covers it. When the routes left and the live routes of the anchor's bucket number at
-most 16, they are written together as committed routes into a new bucket of the anchor, or into the anchor's bucket
-in place when the open transaction took it, and the route's pivot is removed. The deleted route is left out of the
-merged bucket instead of being marked, so the merge adds no log row. The old buckets are freed when the transaction
-settles. A merge that finds no free bucket, or whose row copies would leave a bank with fewer than 8 free rows, is
-dropped and the delete proceeds without it, so a delete never fails for a merge. A merge reads the anchor's bucket
-after the route's bucket, and a dropped merge reads the route's bucket again. L1 entry merges are not built.
+shorter pivot of the same entry that covers it. When the anchor has a bucket and the routes left and the live routes
+of the anchor's bucket number at most 16, they are written together as committed routes into a new bucket of the
+anchor, or into the anchor's bucket in place when the open transaction took it, and the route's pivot is removed.
+The deleted route is left out of the merged bucket instead of being marked, so the merge adds no log row. The old
+buckets are freed when the transaction settles. A merge that finds no free bucket, or whose row copies would leave a
+bank with fewer than 8 free rows, is dropped and the delete proceeds without it, so a delete never fails for a
+merge. A merge reads the anchor's bucket after the route's bucket, and a dropped merge reads the route's bucket
+again.
+
+After every delete whose entry is still in use and has a key of at least one bit, the engine tries an entry
+merge. The parent of the entry is the longest shorter L1 entry covering its key, found with the L1 search. The
+engine reads the entry's rows as the delete left them and then the parent's rows. When the parent's pivots and the
+entry's pivots number at most 48 together, not counting the entry's root without a bucket, the parent's pivots
+followed by the entry's are packed into new rows of the parent (banks chosen with the rule for a new row, the
+reserve kept), the parent's next version points to them and the entry is freed. A moved pivot without a default
+takes the entry's L1 default when that route is not shorter than the parent's key. When the merge does not apply,
+an entry left with no route (only its root without a bucket) is freed on its own. Every old row of both entries is
+freed, after settle when the last commit made it visible. A merge that finds no room is skipped, so a delete never
+fails for it. A freed entry that the last commit made visible stays pending until the commit, and its index is free
+again after settle.
 
 A new bucket is taken at the lowest free L3 row of its family, in half 0 before half 1 for IPv4. The second new
 bucket of a split is taken at the highest free row, in half 1 before half 0 for IPv4. An IPv6 bucket takes both
-halves of its row. Rows and buckets taken by an aborted transaction are freed by the abort.
+halves of its row. Rows, buckets and L1 entries taken by an aborted transaction are freed by the abort.
 
-Pivot defaults
-^^^^^^^^^^^^^^
+Defaults
+^^^^^^^^
 
 A pivot carries the longest route of its entry that is shorter than the pivot and covers it, as a next hop and a key
-length (``def_valid``, ``def_len``, ``def_nexthop`` in ``kc_lpm_pivot_t``). A lookup whose bucket holds no matching
-route answers with that default (``lpm_source`` 2). The field ``def_len`` holds the default's key length, 12 plus
-the prefix length, and lookups ignore it. The engine keeps the defaults as follows:
+length (``def_valid``, ``def_len``, ``def_nexthop`` in ``kc_lpm_pivot_t``). An L1 entry of 12 bits or more carries
+the longest route shorter than its key that covers the key (the same fields in ``kc_lpm_l1_ver_t``), and an entry
+shorter than 12 bits carries none. A lookup whose bucket holds no matching route answers with the pivot's default
+(``lpm_source`` 2), else with the L1 entry's default (``lpm_source`` 3), else with the VRF default. The field
+``def_len`` holds the default's key length, 12 plus the prefix length, and lookups ignore it. The engine keeps the
+defaults as follows:
 
-* An inserted or modified route *R* becomes the default of every pivot of its entry that *R* covers, that is longer
-  than *R*, and whose default is absent or not longer than *R*.
-* When *R* is deleted, every pivot whose default is *R* takes the longest live route of *R*'s bucket that covers *R*
-  and is shorter than it, else the default of *R*'s pivot.
+* An inserted or modified route *R* becomes the default of every pivot of its entry and every L1 entry of its family
+  that *R* covers, that is longer than *R*, and whose default is absent or not longer than *R*.
+* When *R* is deleted, every pivot and L1 entry whose default is *R* takes the longest live route of *R*'s bucket
+  that covers *R* and is shorter than it, else the default of *R*'s pivot, else the L1 default of *R*'s entry.
 * The new pivot of a split takes the longest of the split routes that covers it and is shorter than it, else the
   default of the split pivot.
+* The new entry of an entry split takes the default of the pivot at its key, else the old entry's L1 default, and
+  none when its key is shorter than 12 bits. A moved pivot whose default is shorter than the new key loses it.
 
-A bucket merge or the removal of an emptied pivot changes no other default.
-
-The default updates are part of the rows the command writes, so they become visible with the commit. The L1 default
-(``def_valid``, ``def_len``, ``def_nexthop`` in ``kc_lpm_l1_ver_t``) stays clear, because the only L1 entry of a
-family has key length 0.
+A bucket merge or the removal of an emptied pivot changes no other default. The pivot defaults are part of the rows
+the command writes. The L1 defaults are changed by a sweep that compares every L1 entry with the route in one cycle
+and then rewrites the matching entries one per cycle through the L1 write port, the open version of a committed
+entry and the current version of a pending one. Both become visible with the commit.
 
 IPv4/IPv6 split
 ^^^^^^^^^^^^^^^
@@ -1025,17 +1065,25 @@ The split is 6,144 after reset, so every row holds IPv4 buckets and an IPv6 inse
 ``SET_SPLIT`` moves the split when every row between the old and the new value is free in both halves, and
 otherwise answers ``TABLE_FULL`` and leaves the split unchanged. A row counts as used from the command that takes
 it until the settle or abort that frees it. Lookups address buckets by number and never read the split, so a move
-needs no commit. ``SET_SPLIT`` is not part of the open transaction and is not undone by an abort. Moving buckets
-out of the way of the split is not built in the current release.
+needs no commit. ``SET_SPLIT`` is not part of the open transaction and is not undone by an abort. Live buckets in
+the rows between the two values are not moved, so the split can pass only free rows.
+
+Limits
+^^^^^^
+
+A bucket merge into an anchor without a bucket (an emptied root) is not made, where the policy would hand the
+bucket to the anchor as it is. ``SET_SPLIT`` does not move live buckets. The entry split, the entry merge and the
+packing of their rows are planned in one cycle each, which is not yet timed for 400 MHz.
 
 Fill
 ^^^^
 
-With one L1 entry per family, the fill is bounded by 64 buckets per family. The unit testbench's fill mode (plusarg
-``+fill``) inserts
-the IPv4 mix set of the allocation model (one VRF, seed 101) in transactions of 64 inserts and stops at the first
-failure, which is ``TABLE_FULL`` at 709 routes (0.54% of the nominal 131,072). The 85% target needs the L1 entry
-split.
+The unit testbench's fill mode (plusarg ``+fill``) inserts the IPv4 mix set of the allocation model (one VRF,
+seed 101) in transactions of 64 inserts until the first failure, which must be ``TABLE_FULL``, and then checks a
+sample of lookups against a linear scan of the filled table. The run fails below 85% of the nominal 131,072 routes.
+The engine takes 135,896 routes (103.7% of nominal) before the first ``TABLE_FULL``, against 135,923 for the
+allocation model inserting one route per transaction, and every sampled lookup matches. The run takes about an hour
+of simulation.
 
 ACL tables
 ----------

@@ -49,6 +49,9 @@ rtl/upd/kc_upd_lpm_search.sv
 rtl/upd/kc_upd_lpm_walk.sv
 rtl/upd/kc_upd_lpm_split.sv
 rtl/upd/kc_upd_lpm_image.sv
+rtl/upd/kc_upd_lpm_esplit.sv
+rtl/upd/kc_upd_lpm_l1def.sv
+rtl/upd/kc_upd_lpm_emerge.sv
 rtl/upd/kc_upd_lpm_plan.sv
 rtl/upd/kc_upd_lpm_settle.sv
 rtl/upd/kc_upd_lpm.sv

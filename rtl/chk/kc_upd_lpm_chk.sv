@@ -52,6 +52,8 @@ module kc_upd_lpm_chk
 
   logic lpm_idle;
   logic lpm_apply;
+  logic lpm_esplit;
+  logic esplit_seen_q;
   logic reset_active;
   logic [L3_HALVES-1:0] l3_cmd_write_ok;
   logic [L3_HALVES-1:0] l3_settle_write_ok;
@@ -60,6 +62,9 @@ module kc_upd_lpm_chk
   assign lpm_idle = (state_q == LPM_IDLE);
   assign lpm_apply = (state_q == LPM_APPLY) || (state_q == LPM_APPLY_WAIT) ||
       (state_q == LPM_APPLY_NEXT);
+  assign lpm_esplit = (state_q == LPM_ESPLIT_OLD) || (state_q == LPM_ESPLIT_OLD_WAIT) ||
+      (state_q == LPM_ESPLIT_NEW) || (state_q == LPM_ESPLIT_NEW_WAIT) || (state_q == LPM_EMERGE_PARENT) ||
+      (state_q == LPM_EMERGE_CHILD) || (state_q == LPM_EMERGE_WAIT);
   assign reset_active = !rst_n;
 
   // written route slots carry the open transaction's tag, settled slots no pending state; a whole new
@@ -121,7 +126,27 @@ module kc_upd_lpm_chk
 
   // writes only after the plan accepted the command
   a_l1_write_apply :
-  assert property (upd_l1_we |-> (state_q == LPM_APPLY));
+  assert property (upd_l1_we |-> lpm_apply || (state_q == LPM_ESPLIT_OLD) ||
+      (state_q == LPM_ESPLIT_NEW) || (state_q == LPM_EMERGE_PARENT) || (state_q == LPM_EMERGE_CHILD));
+  a_l1_write_emerge_child :
+  assert property ((state_q == LPM_EMERGE_CHILD) |-> upd_l1_we &&
+      ((upd_l1_entry.state == ST_PEND_DEL) || (upd_l1_entry == '0)));
+  a_l1_write_esplit_new :
+  assert property ((state_q == LPM_ESPLIT_NEW) |-> upd_l1_we && (upd_l1_entry.state == ST_PEND_ADD));
+
+  // an insert splits at most one entry, because both halves then have room for its pivot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      esplit_seen_q <= 1'b0;
+    end else if (ctrl_lpm_start) begin
+      esplit_seen_q <= 1'b0;
+    end else if (state_q == LPM_ESPLIT_OLD) begin
+      esplit_seen_q <= 1'b1;
+    end
+  end
+
+  a_esplit_once :
+  assert property ((state_q == LPM_ESPLIT_OLD) |-> !esplit_seen_q);
   a_l1_write_tag :
   assert property (upd_l1_we |->
       (((upd_l1_entry.state == ST_PEND_ADD) || (upd_l1_entry.state == ST_PEND_DEL)) &&
@@ -171,7 +196,7 @@ module kc_upd_lpm_chk
     assert property (wait_q |-> upd_tmem_l2_mnt_req[b] && (upd_tmem_l2_mnt_row[b] == row_q) &&
         (upd_tmem_l2_mnt_write[b] == write_q));
     a_write_apply :
-    assert property (upd_tmem_l2_mnt_req[b] && upd_tmem_l2_mnt_write[b] |-> lpm_apply);
+    assert property (upd_tmem_l2_mnt_req[b] && upd_tmem_l2_mnt_write[b] |-> lpm_apply || lpm_esplit);
   end
 
   for (genvar h = 0; h < L3_HALVES; h++) begin : g_l3

@@ -112,11 +112,11 @@ module kc_upd_lpm
 
   // free maps
   logic                                                      alloc_ready;
-  logic               [       L2_ROW_W:0]                    alloc_l2_count       [ L2_BANKS];
+  logic               [       L2_ROW_W:0]                    alloc_l2_count         [ L2_BANKS];
   logic               [     L2_BANKS-1:0]                    alloc_l2_free;
-  logic               [     L2_ROW_W-1:0]                    alloc_l2_row         [ L2_BANKS];
+  logic               [     L2_ROW_W-1:0]                    alloc_l2_row           [ L2_BANKS];
   logic               [     L2_BANKS-1:0]                    alloc_l2_private;
-  logic               [     L2_ROW_W-1:0]                    probe_row            [ L2_BANKS];
+  logic               [     L2_ROW_W-1:0]                    probe_row              [ L2_BANKS];
   logic                                                      alloc_l3_free;
   logic               [     L3_BKT_W-1:0]                    alloc_l3_bkt;
   logic                                                      alloc_l3_free_top;
@@ -127,10 +127,10 @@ module kc_upd_lpm
   logic                                                      split_we;
 
   // ports
-  logic                                                      cmd_l2_issue         [ L2_BANKS];
+  logic                                                      cmd_l2_issue           [ L2_BANKS];
   logic                                                      cmd_l2_write;
-  logic               [     L2_ROW_W-1:0]                    cmd_l2_row           [ L2_BANKS];
-  logic                                                      cmd_l3_issue         [L3_HALVES];
+  logic               [     L2_ROW_W-1:0]                    cmd_l2_row             [ L2_BANKS];
+  logic                                                      cmd_l3_issue           [L3_HALVES];
   logic                                                      cmd_l3_write;
   logic               [     L3_ROW_W-1:0]                    cmd_l3_row;
   logic                                                      cmd_vrf_issue;
@@ -140,12 +140,12 @@ module kc_upd_lpm
   /* verilator lint_off UNUSEDSIGNAL */
   logic               [     L2_BANKS-1:0]                    l2_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  kc_lpm_l2_row_t                                            l2_rdata             [ L2_BANKS];
+  kc_lpm_l2_row_t                                            l2_rdata               [ L2_BANKS];
   logic               [     L2_BANKS-1:0][    L2_PIVOTS-1:0] l2_rerr;
   logic               [    L3_HALVES-1:0]                    l3_idle;
-  logic                                                      l3_done              [L3_HALVES];
-  kc_lpm_l3_row_t                                            l3_rdata             [L3_HALVES];
-  logic               [     L3_SLOTS-1:0]                    l3_rerr              [L3_HALVES];
+  logic                                                      l3_done                [L3_HALVES];
+  kc_lpm_l3_row_t                                            l3_rdata               [L3_HALVES];
+  logic               [     L3_SLOTS-1:0]                    l3_rerr                [L3_HALVES];
   logic               [    L3_HALVES-1:0][     L3_SLOTS-1:0] l3_rerr_packed;
   logic                                                      vrf_idle;
   logic                                                      vrf_done;
@@ -154,11 +154,11 @@ module kc_upd_lpm
   logic                                                      ports_idle;
 
   // settle lanes
-  logic                                                      settle_l3_issue      [L3_HALVES];
-  logic                                                      settle_l3_write      [L3_HALVES];
-  logic               [     L3_ROW_W-1:0]                    settle_l3_row        [L3_HALVES];
-  logic               [     L3_SLOTS-1:0]                    settle_l3_wmask      [L3_HALVES];
-  kc_lpm_l3_row_t                                            settle_l3_wdata      [L3_HALVES];
+  logic                                                      settle_l3_issue        [L3_HALVES];
+  logic                                                      settle_l3_write        [L3_HALVES];
+  logic               [     L3_ROW_W-1:0]                    settle_l3_row          [L3_HALVES];
+  logic               [     L3_SLOTS-1:0]                    settle_l3_wmask        [L3_HALVES];
+  kc_lpm_l3_row_t                                            settle_l3_wdata        [L3_HALVES];
   logic                                                      settle_vrf_issue;
   logic                                                      settle_vrf_write;
   logic               [        VRF_W-1:0]                    settle_vrf_row;
@@ -175,8 +175,8 @@ module kc_upd_lpm
   logic               [     L1_IDX_W-1:0]                    plan_l1_idx;
   kc_lpm_l1_entry_t                                          plan_l1_entry;
   logic               [     L2_BANKS-1:0]                    plan_l2_we;
-  logic               [     L2_ROW_W-1:0]                    plan_l2_row          [ L2_BANKS];
-  kc_lpm_l2_row_t                                            plan_l2_data         [ L2_BANKS];
+  logic               [     L2_ROW_W-1:0]                    plan_l2_row            [ L2_BANKS];
+  kc_lpm_l2_row_t                                            plan_l2_data           [ L2_BANKS];
   logic                                                      plan_l2_take;
   logic               [L2_BANK_IDX_W-1:0]                    plan_l2_take_bank;
   logic               [     L2_ROW_W-1:0]                    plan_l2_take_row;
@@ -186,7 +186,7 @@ module kc_upd_lpm
   logic               [    L3_HALVES-1:0]                    plan_l3_we;
   logic               [     L3_ROW_W-1:0]                    plan_l3_row;
   logic               [     L3_SLOTS-1:0]                    plan_l3_mask;
-  kc_lpm_l3_row_t                                            plan_l3_data         [L3_HALVES];
+  kc_lpm_l3_row_t                                            plan_l3_data           [L3_HALVES];
   logic                                                      plan_l3_take;
   logic               [     L3_BKT_W-1:0]                    plan_l3_take_bkt;
   logic                                                      plan_l3_release;
@@ -217,6 +217,81 @@ module kc_upd_lpm
   logic                                                      merge_fit;
   logic                                                      merge_block_q;
   logic                                                      plan_retry;
+
+  // entry split
+  logic                                                      plan_esplit;
+  logic                                                      esplit_valid;
+  logic                                                      esplit_ok;
+  logic                                                      esplit_busy;
+  logic               [     L2_BANKS-1:0]                    esplit_l2_we;
+  logic               [     L2_ROW_W-1:0]                    esplit_l2_row          [ L2_BANKS];
+  kc_lpm_l2_row_t                                            esplit_l2_data         [ L2_BANKS];
+  logic                                                      esplit_l1_we;
+  logic               [     L1_IDX_W-1:0]                    esplit_l1_idx;
+  kc_lpm_l1_entry_t                                          esplit_l1_entry;
+  logic                                                      esplit_l2_take;
+  logic               [L2_BANK_IDX_W-1:0]                    esplit_l2_take_bank;
+  logic               [     L2_ROW_W-1:0]                    esplit_l2_take_row;
+  logic                                                      esplit_l2_release;
+  logic               [L2_BANK_IDX_W-1:0]                    esplit_l2_release_bank;
+  logic               [     L2_ROW_W-1:0]                    esplit_l2_release_row;
+  logic                                                      esplit_old;
+  logic                                                      esplit_new;
+  kc_lpm_full_key_t                                          esplit_target_key;
+  logic               [LPM_KEY_LEN_W-1:0]                    esplit_target_len;
+
+  // entry merge
+  logic                                                      emerge_want;
+  logic                                                      emerge_search;
+  logic                                                      child_visible;
+  kc_lpm_l1_entry_t                                          child_q;
+  // only the rows are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  kc_lpm_l1_ver_t                                            child_version;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                      parent_found_q;
+  logic               [     L1_IDX_W-1:0]                    parent_idx_q;
+  kc_lpm_l1_entry_t                                          parent_q;
+  // only the rows are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  kc_lpm_l1_ver_t                                            parent_version;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                      emerge_merge;
+  logic                                                      emerge_free;
+  logic                                                      emerge_busy;
+  logic               [     L2_BANKS-1:0]                    emerge_l2_we;
+  logic               [     L2_ROW_W-1:0]                    emerge_l2_row          [ L2_BANKS];
+  kc_lpm_l2_row_t                                            emerge_l2_data         [ L2_BANKS];
+  logic                                                      emerge_l1_we;
+  logic               [     L1_IDX_W-1:0]                    emerge_l1_idx;
+  kc_lpm_l1_entry_t                                          emerge_l1_entry;
+  logic                                                      emerge_l2_take;
+  logic               [L2_BANK_IDX_W-1:0]                    emerge_l2_take_bank;
+  logic               [     L2_ROW_W-1:0]                    emerge_l2_take_row;
+  logic                                                      emerge_l2_release;
+  logic               [L2_BANK_IDX_W-1:0]                    emerge_l2_release_bank;
+  logic               [     L2_ROW_W-1:0]                    emerge_l2_release_row;
+  logic                                                      emerge_parent;
+  logic                                                      emerge_child;
+  kc_lpm_full_key_t                                          search_key;
+  logic               [L2_BANK_IDX_W-1:0]                    alloc_take_bank;
+  logic               [     L2_ROW_W-1:0]                    alloc_take_row;
+  logic               [L2_BANK_IDX_W-1:0]                    alloc_release_bank;
+  logic               [     L2_ROW_W-1:0]                    alloc_release_row;
+  logic               [LPM_KEY_LEN_W-1:0]                    search_key_len;
+
+  // l1 defaults
+  logic                                                      l1def_start;
+  logic                                                      l1def_busy;
+  logic                                                      l1def_we;
+  logic               [     L1_IDX_W-1:0]                    l1def_idx;
+  kc_lpm_l1_entry_t                                          l1def_entry;
+  logic                                                      next_valid;
+  logic               [LPM_KEY_LEN_W-1:0]                    next_len;
+  logic               [    NEXTHOP_W-1:0]                    next_nexthop;
+  logic                                                      l1_next_valid;
+  logic               [LPM_KEY_LEN_W-1:0]                    l1_next_len;
+  logic               [    NEXTHOP_W-1:0]                    l1_next_nexthop;
 
   assign parity  = ctrl_all_parity;
   assign cmd_key = {cmd_q.vrf, cmd_q.addr};
@@ -297,14 +372,37 @@ module kc_upd_lpm
       LPM_ALLOC_WAIT: if (alloc_ready) state_d = LPM_PLAN;
       LPM_PLAN: begin
         if (plan_retry) state_d = LPM_L3_READ;
+        else if (plan_esplit) state_d = LPM_ESPLIT_WALK;
         else if (plan_fail) state_d = LPM_DONE;
         else state_d = LPM_APPLY;
       end
       LPM_APPLY: state_d = LPM_APPLY_WAIT;
       LPM_APPLY_WAIT: begin
-        if (ports_idle && !plan_busy) state_d = plan_l3_next ? LPM_APPLY_NEXT : LPM_DONE;
+        if (ports_idle && !plan_busy && !l1def_busy) begin
+          state_d = plan_l3_next ? LPM_APPLY_NEXT : (emerge_want ? LPM_EMERGE_SEARCH : LPM_DONE);
+        end
       end
       LPM_APPLY_NEXT: state_d = LPM_APPLY_WAIT;
+      LPM_ESPLIT_WALK: if (esplit_valid) state_d = LPM_ESPLIT_PLAN;
+      LPM_ESPLIT_PLAN: state_d = esplit_ok ? LPM_ESPLIT_OLD : LPM_DONE;
+      LPM_ESPLIT_OLD: state_d = LPM_ESPLIT_OLD_WAIT;
+      LPM_ESPLIT_OLD_WAIT: if (ports_idle && !esplit_busy && alloc_ready) state_d = LPM_ESPLIT_NEW;
+      LPM_ESPLIT_NEW: state_d = LPM_ESPLIT_NEW_WAIT;
+      // the insert starts over on the split entries
+      LPM_ESPLIT_NEW_WAIT: if (ports_idle && !esplit_busy) state_d = LPM_DECODE;
+      LPM_EMERGE_SEARCH: begin
+        if (search_valid) state_d = child_visible ? LPM_EMERGE_CHILD_READ : LPM_DONE;
+      end
+      LPM_EMERGE_CHILD_READ: if (ports_idle) state_d = LPM_EMERGE_PARENT_READ;
+      LPM_EMERGE_PARENT_READ: if (ports_idle && alloc_ready) state_d = LPM_EMERGE_PLAN;
+      LPM_EMERGE_PLAN: begin
+        if (emerge_merge) state_d = LPM_EMERGE_PARENT;
+        else if (emerge_free) state_d = LPM_EMERGE_CHILD;
+        else state_d = LPM_DONE;
+      end
+      LPM_EMERGE_PARENT: state_d = LPM_EMERGE_CHILD;
+      LPM_EMERGE_CHILD: state_d = LPM_EMERGE_WAIT;
+      LPM_EMERGE_WAIT: if (ports_idle && !emerge_busy) state_d = LPM_DONE;
       LPM_DONE: state_d = LPM_IDLE;
       default: state_d = LPM_IDLE;
     endcase
@@ -320,21 +418,27 @@ module kc_upd_lpm
 
   // l1 search
   kc_upd_lpm_search u_search (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .l1_upd_entries       (l1_upd_entries),
-      .lpm_search_start     ((state_q == LPM_DECODE) && (state_d == LPM_L1_SEARCH)),
-      .lpm_search_key       (cmd_key),
-      .lpm_search_key_len   (cmd_q.key_len),
-      .lpm_search_ipv6      (cmd_q.ipv6),
-      .lpm_search_parity    (parity),
-      .search_lpm_valid     (search_valid),
-      .search_lpm_found     (search_found),
-      .search_lpm_idx       (search_idx),
-      .search_lpm_entry     (search_entry),
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_upd_entries(l1_upd_entries),
+      .lpm_search_start(((state_q == LPM_DECODE) && (state_d == LPM_L1_SEARCH)) || emerge_search),
+      .lpm_search_key(search_key),
+      .lpm_search_key_len(search_key_len),
+      .lpm_search_ipv6(cmd_q.ipv6),
+      .lpm_search_parity(parity),
+      .search_lpm_valid(search_valid),
+      .search_lpm_found(search_found),
+      .search_lpm_idx(search_idx),
+      .search_lpm_entry(search_entry),
       .search_lpm_free_found(search_free_found),
-      .search_lpm_free_idx  (search_free_idx)
+      .search_lpm_free_idx(search_free_idx)
   );
+
+  // the parent of an entry is the longest shorter entry covering its key
+  assign emerge_want = !cmd_q.insert && (cmd_q.len != '0) && (entry_q.len != '0);
+  assign emerge_search = (state_q == LPM_APPLY_WAIT) && (state_d == LPM_EMERGE_SEARCH);
+  assign search_key = (state_q == LPM_APPLY_WAIT) ? entry_q.key : cmd_key;
+  assign search_key_len = (state_q == LPM_APPLY_WAIT) ? (entry_q.len - 1'b1) : cmd_q.key_len;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,6 +453,28 @@ module kc_upd_lpm
       l1_free_idx_q <= search_free_idx;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      child_q        <= '0;
+      parent_found_q <= 1'b0;
+      parent_idx_q   <= '0;
+      parent_q       <= '0;
+    end else begin
+      if (emerge_search) begin
+        child_q <= l1_upd_entries[entry_idx_q];
+      end
+      if ((state_q == LPM_EMERGE_SEARCH) && search_valid) begin
+        parent_found_q <= search_found;
+        parent_idx_q   <= search_idx;
+        parent_q       <= search_found ? search_entry : '0;
+      end
+    end
+  end
+
+  assign child_visible  = entry_visible(child_q.state, child_q.tag, parity);
+  assign child_version  = l1_open_version(child_q, parity);
+  assign parent_version = l1_open_version(parent_q, parity);
 
   // rows of the entry version, read together
   always_comb begin
@@ -365,10 +491,27 @@ module kc_upd_lpm
         cmd_l2_issue[b] = 1'b1;
         cmd_l2_row[b]   = plan_l2_row[b];
       end
+      if (esplit_l2_we[b]) begin
+        cmd_l2_issue[b] = 1'b1;
+        cmd_l2_row[b]   = esplit_l2_row[b];
+      end
+      if ((state_q == LPM_EMERGE_SEARCH) && (state_d == LPM_EMERGE_CHILD_READ) && child_version.row_valid[b]) begin
+        cmd_l2_issue[b] = 1'b1;
+        cmd_l2_row[b]   = child_version.row[b];
+      end
+      if ((state_q == LPM_EMERGE_CHILD_READ) && (state_d == LPM_EMERGE_PARENT_READ) && parent_found_q &&
+          parent_version.row_valid[b]) begin
+        cmd_l2_issue[b] = 1'b1;
+        cmd_l2_row[b]   = parent_version.row[b];
+      end
+      if (emerge_l2_we[b]) begin
+        cmd_l2_issue[b] = 1'b1;
+        cmd_l2_row[b]   = emerge_l2_row[b];
+      end
     end
   end
 
-  assign cmd_l2_write = apply_start;
+  assign cmd_l2_write = apply_start || esplit_old || esplit_new || emerge_parent;
 
   kc_upd_lpm_walk u_walk (
       .clk                  (clk),
@@ -426,16 +569,38 @@ module kc_upd_lpm
 
   assign split_we = (state_q == LPM_SPLIT_WAIT) && alloc_ready && alloc_split_ok;
 
+  // one map change of each kind per cycle, from whichever step runs
+  always_comb begin
+    alloc_take_bank    = plan_l2_take_bank;
+    alloc_take_row     = plan_l2_take_row;
+    alloc_release_bank = plan_l2_release_bank;
+    alloc_release_row  = plan_l2_release_row;
+    if (esplit_l2_take) begin
+      alloc_take_bank = esplit_l2_take_bank;
+      alloc_take_row  = esplit_l2_take_row;
+    end else if (emerge_l2_take) begin
+      alloc_take_bank = emerge_l2_take_bank;
+      alloc_take_row  = emerge_l2_take_row;
+    end
+    if (esplit_l2_release) begin
+      alloc_release_bank = esplit_l2_release_bank;
+      alloc_release_row  = esplit_l2_release_row;
+    end else if (emerge_l2_release) begin
+      alloc_release_bank = emerge_l2_release_bank;
+      alloc_release_row  = emerge_l2_release_row;
+    end
+  end
+
   kc_upd_lpm_alloc u_alloc (
       .clk(clk),
       .rst_n(rst_n),
       .lpm_alloc_ipv6(cmd_q.ipv6),
-      .lpm_alloc_l2_take(plan_l2_take),
-      .lpm_alloc_l2_take_bank(plan_l2_take_bank),
-      .lpm_alloc_l2_take_row(plan_l2_take_row),
-      .lpm_alloc_l2_release(plan_l2_release),
-      .lpm_alloc_l2_release_bank(plan_l2_release_bank),
-      .lpm_alloc_l2_release_row(plan_l2_release_row),
+      .lpm_alloc_l2_take(plan_l2_take || esplit_l2_take || emerge_l2_take),
+      .lpm_alloc_l2_take_bank(alloc_take_bank),
+      .lpm_alloc_l2_take_row(alloc_take_row),
+      .lpm_alloc_l2_release(plan_l2_release || esplit_l2_release || emerge_l2_release),
+      .lpm_alloc_l2_release_bank(alloc_release_bank),
+      .lpm_alloc_l2_release_row(alloc_release_row),
       .lpm_alloc_l2_probe_row(probe_row),
       .lpm_alloc_l3_take(plan_l3_take),
       .lpm_alloc_l3_take_bkt(plan_l3_take_bkt),
@@ -613,6 +778,10 @@ module kc_upd_lpm
       .plan_lpm_fail           (plan_fail),
       .plan_lpm_busy           (plan_busy),
       .plan_lpm_retry          (plan_retry),
+      .plan_lpm_esplit         (plan_esplit),
+      .plan_lpm_next_valid     (next_valid),
+      .plan_lpm_next_len       (next_len),
+      .plan_lpm_next_nexthop   (next_nexthop),
       .plan_lpm_l3_next        (plan_l3_next),
       .plan_ctrl_log_valid     (lpm_ctrl_log_valid),
       .plan_ctrl_log_row       (lpm_ctrl_log_row),
@@ -641,10 +810,133 @@ module kc_upd_lpm
       .plan_all_vrf_mask       (plan_vrf_mask)
   );
 
+  // entry split, planned on the rows read for the command
+  assign esplit_old = (state_q == LPM_ESPLIT_OLD);
+  assign esplit_new = (state_q == LPM_ESPLIT_NEW);
+  assign esplit_target_key = (plan_kind_q == PLAN_SPLIT) ? pivots.pivot.key : (cmd_key & key_mask(
+      VrfKeyLen
+  ));
+  assign esplit_target_len = (plan_kind_q == PLAN_SPLIT) ? pivots.pivot.len : VrfKeyLen;
+
+  kc_upd_lpm_esplit u_esplit (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .lpm_esplit_start            ((state_q == LPM_PLAN) && plan_esplit),
+      .lpm_esplit_ipv6             (cmd_q.ipv6),
+      .lpm_esplit_parity           (parity),
+      .lpm_esplit_entry            (entry_q),
+      .lpm_esplit_entry_idx        (entry_idx_q),
+      .lpm_esplit_l1_free          (l1_free_q),
+      .lpm_esplit_l1_free_idx      (l1_free_idx_q),
+      .lpm_esplit_target_key       (esplit_target_key),
+      .lpm_esplit_target_len       (esplit_target_len),
+      .port_esplit_l2_rdata        (l2_rdata),
+      .alloc_esplit_l2_count       (alloc_l2_count),
+      .alloc_esplit_l2_row         (alloc_l2_row),
+      .lpm_esplit_check            (state_q == LPM_ESPLIT_PLAN),
+      .lpm_esplit_apply_old        (esplit_old),
+      .lpm_esplit_apply_new        (esplit_new),
+      .esplit_lpm_valid            (esplit_valid),
+      .esplit_lpm_ok               (esplit_ok),
+      .esplit_lpm_busy             (esplit_busy),
+      .esplit_lpm_l2_we            (esplit_l2_we),
+      .esplit_lpm_l2_row           (esplit_l2_row),
+      .esplit_lpm_l2_data          (esplit_l2_data),
+      .esplit_lpm_l1_we            (esplit_l1_we),
+      .esplit_lpm_l1_idx           (esplit_l1_idx),
+      .esplit_lpm_l1_entry         (esplit_l1_entry),
+      .esplit_alloc_l2_take        (esplit_l2_take),
+      .esplit_alloc_l2_take_bank   (esplit_l2_take_bank),
+      .esplit_alloc_l2_take_row    (esplit_l2_take_row),
+      .esplit_alloc_l2_release     (esplit_l2_release),
+      .esplit_alloc_l2_release_bank(esplit_l2_release_bank),
+      .esplit_alloc_l2_release_row (esplit_l2_release_row)
+  );
+
+  // l1 defaults of longer entries; the command's own entry is never among them, so the sweep may start
+  // before the plan's l1 write
+  assign l1def_start = (state_q == LPM_PLAN) && !plan_fail;
+  assign l1_next_valid = next_valid || version.def_valid;
+  assign l1_next_len = next_valid ? next_len : version.def_len;
+  assign l1_next_nexthop = next_valid ? next_nexthop : version.def_nexthop;
+
+  kc_upd_lpm_l1def u_l1def (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .l1_upd_entries        (l1_upd_entries),
+      .lpm_l1def_start       (l1def_start),
+      .lpm_l1def_insert      (cmd_q.insert),
+      .lpm_l1def_ipv6        (cmd_q.ipv6),
+      .lpm_l1def_parity      (parity),
+      .lpm_l1def_key         (cmd_key),
+      .lpm_l1def_key_len     (cmd_q.key_len),
+      .lpm_l1def_nexthop     (cmd_q.nexthop),
+      .lpm_l1def_next_valid  (l1_next_valid),
+      .lpm_l1def_next_len    (l1_next_len),
+      .lpm_l1def_next_nexthop(l1_next_nexthop),
+      .l1def_lpm_busy        (l1def_busy),
+      .l1def_lpm_l1_we       (l1def_we),
+      .l1def_lpm_l1_idx      (l1def_idx),
+      .l1def_lpm_l1_entry    (l1def_entry)
+  );
+
+  // entry merge into the parent after a delete, or the free of an entry left without routes
+  assign emerge_parent = (state_q == LPM_EMERGE_PARENT);
+  assign emerge_child  = (state_q == LPM_EMERGE_CHILD);
+
+  kc_upd_lpm_emerge u_emerge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lpm_emerge_parity(parity),
+      .lpm_emerge_child(child_q),
+      .lpm_emerge_child_idx(entry_idx_q),
+      .lpm_emerge_parent_found(parent_found_q),
+      .lpm_emerge_parent(parent_q),
+      .lpm_emerge_parent_idx(parent_idx_q),
+      .port_emerge_l2_rdata(l2_rdata),
+      .port_emerge_l2_rerr(l2_rerr),
+      .alloc_emerge_l2_count(alloc_l2_count),
+      .alloc_emerge_l2_row(alloc_l2_row),
+      .lpm_emerge_child_capture    ((state_q == LPM_EMERGE_CHILD_READ) && (state_d == LPM_EMERGE_PARENT_READ)),
+      .lpm_emerge_check(state_q == LPM_EMERGE_PLAN),
+      .lpm_emerge_apply_parent(emerge_parent),
+      .lpm_emerge_apply_child(emerge_child),
+      .emerge_lpm_merge(emerge_merge),
+      .emerge_lpm_free(emerge_free),
+      .emerge_lpm_busy(emerge_busy),
+      .emerge_lpm_l2_we(emerge_l2_we),
+      .emerge_lpm_l2_row(emerge_l2_row),
+      .emerge_lpm_l2_data(emerge_l2_data),
+      .emerge_lpm_l1_we(emerge_l1_we),
+      .emerge_lpm_l1_idx(emerge_l1_idx),
+      .emerge_lpm_l1_entry(emerge_l1_entry),
+      .emerge_alloc_l2_take(emerge_l2_take),
+      .emerge_alloc_l2_take_bank(emerge_l2_take_bank),
+      .emerge_alloc_l2_take_row(emerge_l2_take_row),
+      .emerge_alloc_l2_release(emerge_l2_release),
+      .emerge_alloc_l2_release_bank(emerge_l2_release_bank),
+      .emerge_alloc_l2_release_row(emerge_l2_release_row)
+  );
+
   // l1 write
-  assign upd_l1_we = apply_start && plan_l1_we;
-  assign upd_l1_idx = plan_l1_idx;
-  assign upd_l1_entry = plan_l1_entry;
+  always_comb begin
+    upd_l1_we    = apply_start && plan_l1_we;
+    upd_l1_idx   = plan_l1_idx;
+    upd_l1_entry = plan_l1_entry;
+    if (esplit_l1_we) begin
+      upd_l1_we    = 1'b1;
+      upd_l1_idx   = esplit_l1_idx;
+      upd_l1_entry = esplit_l1_entry;
+    end else if (emerge_l1_we) begin
+      upd_l1_we    = 1'b1;
+      upd_l1_idx   = emerge_l1_idx;
+      upd_l1_entry = emerge_l1_entry;
+    end else if (l1def_we) begin
+      upd_l1_we    = 1'b1;
+      upd_l1_idx   = l1def_idx;
+      upd_l1_entry = l1def_entry;
+    end
+  end
 
   // result
   always_ff @(posedge clk or negedge rst_n) begin
@@ -679,6 +971,11 @@ module kc_upd_lpm
           code_q   <= plan_code;
           change_q <= !plan_fail;
         end
+        LPM_ESPLIT_PLAN: begin
+          if (!esplit_ok) begin
+            code_q <= RC_TABLE_FULL;
+          end
+        end
         default: ;
       endcase
     end
@@ -697,27 +994,28 @@ module kc_upd_lpm
         .SLOTS (L2_PIVOTS),
         .ROWS  (L2_ROWS)
     ) u_port (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .lpm_port_issue     (cmd_l2_issue[b]),
-        .lpm_port_write     (cmd_l2_write),
-        .lpm_port_row       (cmd_l2_row[b]),
-        .lpm_port_wmask     ('1),
-        .lpm_port_wdata     (plan_l2_data[b]),
-        .port_lpm_idle      (l2_idle[b]),
-        .port_lpm_done      (l2_done[b]),
-        .port_lpm_rdata     (l2_rdata[b]),
-        .port_lpm_rerr      (l2_rerr[b]),
-        .upd_tmem_mnt_req   (upd_tmem_l2_mnt_req[b]),
-        .upd_tmem_mnt_write (upd_tmem_l2_mnt_write[b]),
-        .upd_tmem_mnt_row   (upd_tmem_l2_mnt_row[b]),
-        .upd_tmem_mnt_wmask (upd_tmem_l2_mnt_wmask[b]),
-        .upd_tmem_mnt_wdata (upd_tmem_l2_mnt_wdata[b]),
-        .tmem_upd_mnt_gnt   (tmem_upd_l2_mnt_gnt[b]),
+        .clk(clk),
+        .rst_n(rst_n),
+        .lpm_port_issue(cmd_l2_issue[b]),
+        .lpm_port_write(cmd_l2_write),
+        .lpm_port_row(cmd_l2_row[b]),
+        .lpm_port_wmask('1),
+        .lpm_port_wdata     (emerge_parent ? emerge_l2_data[b] :
+                             ((esplit_old || esplit_new) ? esplit_l2_data[b] : plan_l2_data[b])),
+        .port_lpm_idle(l2_idle[b]),
+        .port_lpm_done(l2_done[b]),
+        .port_lpm_rdata(l2_rdata[b]),
+        .port_lpm_rerr(l2_rerr[b]),
+        .upd_tmem_mnt_req(upd_tmem_l2_mnt_req[b]),
+        .upd_tmem_mnt_write(upd_tmem_l2_mnt_write[b]),
+        .upd_tmem_mnt_row(upd_tmem_l2_mnt_row[b]),
+        .upd_tmem_mnt_wmask(upd_tmem_l2_mnt_wmask[b]),
+        .upd_tmem_mnt_wdata(upd_tmem_l2_mnt_wdata[b]),
+        .tmem_upd_mnt_gnt(tmem_upd_l2_mnt_gnt[b]),
         .tmem_upd_mnt_rvalid(tmem_upd_l2_mnt_rvalid[b]),
-        .tmem_upd_mnt_rdata (tmem_upd_l2_mnt_rdata[b]),
-        .tmem_upd_mnt_rerr  (tmem_upd_l2_mnt_rerr[b]),
-        .tmem_upd_mnt_wdone (tmem_upd_l2_mnt_wdone[b])
+        .tmem_upd_mnt_rdata(tmem_upd_l2_mnt_rdata[b]),
+        .tmem_upd_mnt_rerr(tmem_upd_l2_mnt_rerr[b]),
+        .tmem_upd_mnt_wdone(tmem_upd_l2_mnt_wdone[b])
     );
   end
 

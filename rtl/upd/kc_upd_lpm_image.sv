@@ -33,15 +33,18 @@ module kc_upd_lpm_image
     input logic [L2_BANKS-1:0] alloc_image_l2_private,
     input logic [L3_BKT_W-1:0] alloc_image_l3_bkt,
 
-    output logic                          image_lpm_place,
-    output logic                          image_lpm_place_found,
-    output kc_lpm_l2_row_t                image_lpm_rows       [L2_BANKS],
-    output logic           [L2_BANKS-1:0] image_lpm_row_we,
-    output logic           [L2_BANKS-1:0] image_lpm_row_take,
-    output logic           [L2_BANKS-1:0] image_lpm_row_release,
-    output logic           [L2_BANKS-1:0] image_lpm_row_short,
-    output logic           [L2_ROW_W-1:0] image_lpm_row_target [L2_BANKS],
-    output logic           [L2_BANKS-1:0] image_lpm_drop
+    output logic                               image_lpm_place,
+    output logic                               image_lpm_place_found,
+    output kc_lpm_l2_row_t                     image_lpm_rows        [L2_BANKS],
+    output logic           [     L2_BANKS-1:0] image_lpm_row_we,
+    output logic           [     L2_BANKS-1:0] image_lpm_row_take,
+    output logic           [     L2_BANKS-1:0] image_lpm_row_release,
+    output logic           [     L2_BANKS-1:0] image_lpm_row_short,
+    output logic           [     L2_ROW_W-1:0] image_lpm_row_target  [L2_BANKS],
+    output logic           [     L2_BANKS-1:0] image_lpm_drop,
+    output logic                               image_lpm_next_valid,
+    output logic           [LPM_KEY_LEN_W-1:0] image_lpm_next_len,
+    output logic           [    NEXTHOP_W-1:0] image_lpm_next_nexthop
 );
 
   localparam logic [LPM_KEY_LEN_W-1:0] VrfKeyLen = LPM_KEY_LEN_W'(VRF_W);
@@ -274,7 +277,7 @@ module kc_upd_lpm_image
       for (int p = 0; p < L2_PIVOTS; p++) begin
         any = any || rows_new[b][p].valid;
       end
-      grow[b] = place && place_grow && (place_bank == L2_BANK_IDX_W'(b));
+      grow[b] = place && place_grow && place_found && (place_bank == L2_BANK_IDX_W'(b));
       drop[b] = owned[b] && touched[b] && !any;
       row_we[b] = (touched[b] || grow[b]) && !drop[b];
       row_take[b] = row_we[b] && (grow[b] || !alloc_image_l2_private[b]);
@@ -284,14 +287,17 @@ module kc_upd_lpm_image
       row_target[b] = row_take[b] ? alloc_image_l2_row[b] : version.row[b];
     end
   end
-  assign image_lpm_place       = place;
-  assign image_lpm_place_found = place_found;
-  assign image_lpm_rows        = rows_new;
-  assign image_lpm_row_we      = row_we;
-  assign image_lpm_row_take    = row_take;
-  assign image_lpm_row_release = row_release;
-  assign image_lpm_row_short   = row_short;
-  assign image_lpm_row_target  = row_target;
-  assign image_lpm_drop        = drop;
+  assign image_lpm_place        = place;
+  assign image_lpm_place_found  = place_found;
+  assign image_lpm_rows         = rows_new;
+  assign image_lpm_row_we       = row_we;
+  assign image_lpm_row_take     = row_take;
+  assign image_lpm_row_release  = row_release;
+  assign image_lpm_row_short    = row_short;
+  assign image_lpm_row_target   = row_target;
+  assign image_lpm_drop         = drop;
+  assign image_lpm_next_valid   = next_found;
+  assign image_lpm_next_len     = next_len;
+  assign image_lpm_next_nexthop = next_nexthop;
 
 endmodule

@@ -8,8 +8,9 @@ package kc_upd_lpm_pkg;
   localparam int PLAN_LOG_W = 2;
   localparam int L2_RESERVE = 8;
   localparam int SPLIT_KEYS = L3_SLOTS + 1;
+  localparam int ENTRY_MERGE_LIMIT = 48;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     LPM_IDLE,
     LPM_DECODE,
     LPM_SPLIT_WAIT,
@@ -30,6 +31,19 @@ package kc_upd_lpm_pkg;
     LPM_APPLY,
     LPM_APPLY_WAIT,
     LPM_APPLY_NEXT,
+    LPM_ESPLIT_WALK,
+    LPM_ESPLIT_PLAN,
+    LPM_ESPLIT_OLD,
+    LPM_ESPLIT_OLD_WAIT,
+    LPM_ESPLIT_NEW,
+    LPM_ESPLIT_NEW_WAIT,
+    LPM_EMERGE_SEARCH,
+    LPM_EMERGE_CHILD_READ,
+    LPM_EMERGE_PARENT_READ,
+    LPM_EMERGE_PLAN,
+    LPM_EMERGE_PARENT,
+    LPM_EMERGE_CHILD,
+    LPM_EMERGE_WAIT,
     LPM_DONE
   } kc_upd_lpm_state_e;
 

@@ -42,13 +42,17 @@ module kc_upd_lpm_plan
     input logic [L3_BKT_W-1:0] alloc_plan_l3_bkt_top,
     input logic                alloc_plan_l3_private,
 
-    output kc_rcode_e   plan_lpm_code,
-    output logic        plan_lpm_fail,
-    output logic        plan_lpm_busy,
-    output logic        plan_lpm_retry,
-    output logic        plan_lpm_l3_next,
-    output logic        plan_ctrl_log_valid,
-    output kc_txn_row_t plan_ctrl_log_row,
+    output kc_rcode_e                       plan_lpm_code,
+    output logic                            plan_lpm_fail,
+    output logic                            plan_lpm_busy,
+    output logic                            plan_lpm_retry,
+    output logic                            plan_lpm_esplit,
+    output logic                            plan_lpm_next_valid,
+    output logic        [LPM_KEY_LEN_W-1:0] plan_lpm_next_len,
+    output logic        [    NEXTHOP_W-1:0] plan_lpm_next_nexthop,
+    output logic                            plan_lpm_l3_next,
+    output logic                            plan_ctrl_log_valid,
+    output kc_txn_row_t                     plan_ctrl_log_row,
 
     output logic                                 plan_all_l1_we,
     output logic             [     L1_IDX_W-1:0] plan_all_l1_idx,
@@ -99,6 +103,10 @@ module kc_upd_lpm_plan
 
   logic place;
   logic place_found;
+  logic place_short;
+  logic next_valid;
+  logic [LPM_KEY_LEN_W-1:0] next_len;
+  logic [NEXTHOP_W-1:0] next_nexthop;
 
   // entry image
   logic [SPLIT_KEYS-1:0][NEXTHOP_W-1:0] split_nexthops;
@@ -246,7 +254,10 @@ module kc_upd_lpm_plan
       .image_lpm_row_release  (row_release),
       .image_lpm_row_short    (row_short),
       .image_lpm_row_target   (row_target),
-      .image_lpm_drop         (drop)
+      .image_lpm_drop         (drop),
+      .image_lpm_next_valid   (next_valid),
+      .image_lpm_next_len     (next_len),
+      .image_lpm_next_nexthop (next_nexthop)
   );
 
   always_comb begin
@@ -466,7 +477,7 @@ module kc_upd_lpm_plan
                    (slot_old_del || !bucket.hit_pending)) begin
         plan_code = RC_TABLE_FULL;
       end else if (cmd_q.insert && ((need_l1 && !lpm_plan_l1_free) || bucket_short ||
-                                    (place && !place_found) || (|row_short))) begin
+                                    (place_short && (plan_kind_q == PLAN_TOP)) || (|row_short))) begin
         plan_code = RC_TABLE_FULL;
       end else if (!cmd_q.insert && (|row_short)) begin
         plan_code = RC_TXN_TOO_LARGE;
@@ -477,11 +488,15 @@ module kc_upd_lpm_plan
     end
   end
 
+  // a new pivot that finds no slot or row splits the entry first, when nothing else fails
+  assign place_short = cmd_q.insert && place && !place_found;
+  assign plan_lpm_esplit = (state_q == LPM_PLAN) && place_short && (plan_code == RC_OK);
+
   // a merge that finds no bucket or row, or would take a bank below the reserve, is dropped and the delete
   // runs again without it
   assign plan_lpm_retry = (state_q == LPM_PLAN) && (plan_kind_q == PLAN_MERGE) && (bucket_short || (|row_short));
 
-  assign plan_fail = (plan_code != RC_OK) || plan_lpm_retry || ((state_q == LPM_PLAN) && (plan_kind_q == PLAN_SLOT) &&
+  assign plan_fail = (plan_code != RC_OK) || plan_lpm_retry || place_short || ((state_q == LPM_PLAN) && (plan_kind_q == PLAN_SLOT) &&
       !slot_write) || ((state_q == LPM_VRF_PLAN) && cmd_q.insert && vrf_open_valid &&
       (vrf_open_nexthop == cmd_q.nexthop));
 
@@ -643,6 +658,9 @@ module kc_upd_lpm_plan
 
   assign plan_lpm_code = plan_code;
   assign plan_lpm_fail = plan_fail;
+  assign plan_lpm_next_valid = next_valid;
+  assign plan_lpm_next_len = next_len;
+  assign plan_lpm_next_nexthop = next_nexthop;
   assign plan_lpm_busy = (ap_log_left_q != '0) || (ap_step_q != '0);
   assign plan_lpm_l3_next = ap_l3_next_q;
   assign plan_all_l1_we = ap_l1_we_q;

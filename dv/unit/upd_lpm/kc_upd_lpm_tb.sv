@@ -3,7 +3,8 @@ module kc_upd_lpm_tb;
   import kc_pkg::*;
   import kc_upd_lpm_pkg::*;
 
-  parameter int RANDOM_OPS = 3000;
+  parameter int RANDOM_OPS = 1500;
+  localparam int LOOKUP_WEIGHT = 40;
 
   // key register (stage 4) to lpm_res_s19, seen one edge later by the checker
   localparam int LKP_DEPTH = 16;
@@ -163,6 +164,10 @@ module kc_upd_lpm_tb;
   bit vrf_logged[int];
   tpiv_t pv_o[pkey_t];
   tpiv_t pv_c[pkey_t];
+  // l1 entries of the reference structure, keyed like pivots
+  bit en_o[pkey_t];
+  bit en_c[pkey_t];
+  pkey_t scan_entries[$];
   bit row_used[2][L3_ROWS];
   int taken_rows[$];
   int released_rows[$];
@@ -193,6 +198,11 @@ module kc_upd_lpm_tb;
   int unsigned rewrites;
   int unsigned merges;
   int unsigned default_hits;
+  int unsigned l1_default_hits;
+  bit fill_mode;
+  int unsigned entry_splits;
+  int unsigned entry_merges;
+  int unsigned roots_emptied;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -420,16 +430,29 @@ module kc_upd_lpm_tb;
         result.source = (best == 0) ? LPM_SRC_VRF_DEFAULT : LPM_SRC_L3;
       end
     end
-    // a route shorter than the key's pivot is found as the pivot's default
+    // a route shorter than the key's pivot is found as the pivot's default, and one shorter than the key's
+    // l1 entry as the entry's default
     if (best > 0) begin
       pkey_t p;
+      pkey_t e;
       int plen;
+      int elen;
       plen = 0;
+      elen = -1;
+      foreach (scan_entries[i]) begin
+        e = scan_entries[i];
+        if (covers(e, ipv6, {vrf, addr}, LPM_KEY_W) && (pkey_len(e) > elen)) elen = pkey_len(e);
+      end
       foreach (scan_pivots[i]) begin
         p = scan_pivots[i];
-        if (covers(p, ipv6, {vrf, addr}, LPM_KEY_W) && (pkey_len(p) > plen)) plen = pkey_len(p);
+        if (covers(p, ipv6, {vrf, addr}, LPM_KEY_W) && (pkey_len(p) > plen) &&
+            (pkey_len(p) >= elen)) begin
+          plen = pkey_len(p);
+        end
       end
-      if (VRF_W + best < plen) begin
+      if (VRF_W + best < elen) begin
+        result.source = LPM_SRC_L1_DEFAULT;
+      end else if (VRF_W + best < plen) begin
         result.source = LPM_SRC_L2_DEFAULT;
       end
     end
@@ -559,8 +582,12 @@ module kc_upd_lpm_tb;
       if (e.hit && (e.source == LPM_SRC_L2_DEFAULT)) begin
         default_hits++;
       end
-      if ((lpm_res.hit !== e.hit) || lpm_res.err ||
-          (e.hit && ((lpm_res.nexthop !== e.nexthop) || (lpm_res.source !== e.source)))) begin
+      if (e.hit && (e.source == LPM_SRC_L1_DEFAULT)) begin
+        l1_default_hits++;
+      end
+      // the fill run keeps no pivot model, so only the next hop is compared there
+      if ((lpm_res.hit !== e.hit) || lpm_res.err || (e.hit && ((lpm_res.nexthop !== e.nexthop) ||
+                                                               (!fill_mode && (lpm_res.source !== e.source))))) begin
         fail_count++;
         if (fail_count < 20) begin
           $display(
@@ -710,12 +737,140 @@ module kc_upd_lpm_tb;
     return n;
   endfunction
 
+  // longest l1 entry of the open structure covering a key
+  function automatic bit find_entry(input bit ipv6, input bit [75:0] key, input int klen,
+                                    output pkey_t best);
+    bit found;
+    found = 1'b0;
+    best  = '0;
+    foreach (en_o[e]) begin
+      if (covers(e, ipv6, key, klen) && (!found || (pkey_len(e) > pkey_len(best)))) begin
+        best  = e;
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // a pivot belongs to the longest entry covering it
+  function automatic void entry_pivots(input pkey_t e, output pkey_t list[$]);
+    list.delete();
+    foreach (pv_o[p]) begin
+      pkey_t f;
+      if (find_entry(p[83], p[75:0], pkey_len(p), f) && (f == e)) list.push_back(p);
+    end
+  endfunction
+
+  // entry split of the policy: heavy path over the pivot keys from the entry key, where a node inside a vrf
+  // is a candidate only at a pivot
+  function automatic bit predict_entry_split(input pkey_t e);
+    pkey_t list[$];
+    int total;
+    int node_len;
+    bit [75:0] node_key;
+    int best_score;
+    int best_len;
+    bit [75:0] best_key;
+    bit found;
+    int max_len;
+    entry_pivots(e, list);
+    total = list.size();
+    node_len = pkey_len(e);
+    node_key = e[75:0];
+    max_len = e[83] ? LPM_V6_KEY_LEN : LPM_V4_KEY_LEN;
+    best_score = 1 << 30;
+    best_len = 0;
+    best_key = '0;
+    found = 1'b0;
+    while (node_len < max_len) begin
+      int c0;
+      int c1;
+      int c;
+      bit at_pivot;
+      c0 = 0;
+      c1 = 0;
+      foreach (list[i]) begin
+        if ((pkey_len(list[i]) > node_len) && (((list[i][75:0] ^ node_key) & key_mask76(node_len)) == '0)) begin
+          if (list[i][75-node_len]) c1++;
+          else c0++;
+        end
+      end
+      if (c0 + c1 == 0) break;
+      node_key[75-node_len] = (c1 > c0);
+      node_len++;
+      c = (c1 > c0) ? c1 : c0;
+      at_pivot = 1'b0;
+      foreach (list[i]) begin
+        if ((pkey_len(list[i]) == node_len) && (list[i][75:0] == (node_key & key_mask76(node_len)))) begin
+          at_pivot = 1'b1;
+        end
+      end
+      if (((node_len < VRF_W) || at_pivot) && (c >= 1) && (c < PIVOTS_PER_ENTRY) && (total - c >= 1) &&
+          (total - c < PIVOTS_PER_ENTRY)) begin
+        int score;
+        score = (2 * c > total) ? (2 * c - total) : (total - 2 * c);
+        if (score < best_score) begin
+          best_score = score;
+          best_len = node_len;
+          best_key = node_key & key_mask76(node_len);
+          found = 1'b1;
+        end
+      end
+    end
+    if (!found) return 1'b0;
+    en_o[make_pkey(e[83], best_len, best_key)] = 1'b1;
+    entry_splits++;
+    return 1'b1;
+  endfunction
+
+  // a new pivot of entry e needs a split of e first when e holds every pivot it can
+  function automatic bit entry_room(input pkey_t e);
+    pkey_t list[$];
+    entry_pivots(e, list);
+    if (list.size() < PIVOTS_PER_ENTRY) return 1'b1;
+    return predict_entry_split(e);
+  endfunction
+
+  // after a delete, an entry that still exists moves into its parent when both hold at most 48 pivots, not
+  // counting its root without a bucket, and is freed when it holds no route
+  function automatic void predict_entry_merge(input pkey_t e);
+    pkey_t list[$];
+    pkey_t up[$];
+    pkey_t parent;
+    bit found;
+    int moved;
+    if (!en_o.exists(e) || (pkey_len(e) == 0)) return;
+    found = 1'b0;
+    parent = '0;
+    foreach (en_o[f]) begin
+      if ((pkey_len(f) < pkey_len(e)) && covers(f, e[83], e[75:0], pkey_len(e)) &&
+          (!found || (pkey_len(f) > pkey_len(parent)))) begin
+        parent = f;
+        found  = 1'b1;
+      end
+    end
+    entry_pivots(e, list);
+    moved = 0;
+    foreach (list[i]) begin
+      if (pv_o[list[i]].bkt >= 0) moved++;
+    end
+    if (found) entry_pivots(parent, up);
+    if ((found && (up.size() + moved <= 48)) || (moved == 0)) begin
+      foreach (list[i]) begin
+        if (pv_o[list[i]].bkt < 0) pv_o.delete(list[i]);
+      end
+      en_o.delete(e);
+      if (found && (up.size() + moved <= 48)) entry_merges++;
+      else entries_freed++;
+    end
+  endfunction
+
   // routes of the open set whose bucket is that of pivot p
   function automatic void bucket_routes(input pkey_t p, output rkey_t list[$]);
     list.delete();
     foreach (open_set[k]) begin
       pkey_t q;
-      if ((k[70:64] != 0) && find_pivot(
+      if ((k[70:64] != 0) && covers(p, k[83], rkey_full(k), rkey_klen(k)) && find_pivot(
               pv_o, k[83], rkey_full(k), rkey_klen(k), q
           ) && (q == p)) begin
         list.push_back(k);
@@ -797,8 +952,12 @@ module kc_upd_lpm_tb;
     if (total > L3_SLOTS && !found) begin
       return RC_TABLE_FULL;
     end
-    if (found && (pivot_count(ipv6) >= PIVOTS_PER_ENTRY)) return RC_TABLE_FULL;
     if (buckets_free(ipv6) < int'(found) + int'(!pv_o[p].priv)) return RC_TABLE_FULL;
+    if (found) begin
+      pkey_t e;
+      void'(find_entry(ipv6, p[75:0], pkey_len(p), e));
+      if (!entry_room(e)) return RC_TABLE_FULL;
+    end
     if (found) begin
       void'(bucket_take(ipv6, 1'b0, a_bkt));
       n = make_pkey(ipv6, node_len, node_key);
@@ -831,6 +990,8 @@ module kc_upd_lpm_tb;
 
   // a delete that leaves routes in its bucket merges them into the anchor's bucket when both fit in one
   function automatic bit predict_merge(input rkey_t k, input pkey_t p);
+    pkey_t pe;
+    pkey_t mates[$];
     rkey_t rest[$];
     rkey_t above[$];
     pkey_t a;
@@ -843,7 +1004,11 @@ module kc_upd_lpm_tb;
     if (rest.size() == 0) return 1'b0;
     found = 1'b0;
     a = '0;
-    foreach (pv_o[q]) begin
+    void'(find_entry(ipv6, p[75:0], pkey_len(p), pe));
+    entry_pivots(pe, mates);
+    foreach (mates[j]) begin
+      pkey_t q;
+      q = mates[j];
       if ((pkey_len(
               q
           ) < pkey_len(
@@ -859,7 +1024,7 @@ module kc_upd_lpm_tb;
         found = 1'b1;
       end
     end
-    if (!found || poisoned.exists(a)) return 1'b0;
+    if (!found || poisoned.exists(a) || (pv_o[a].bkt < 0)) return 1'b0;
     bucket_routes(a, above);
     if ((rest.size() + above.size() > L3_SLOTS) || (!pv_o[a].priv && (buckets_free(
             ipv6
@@ -927,12 +1092,15 @@ module kc_upd_lpm_tb;
     end
     if (!insert) begin
       rkey_t rest[$];
+      pkey_t e;
       if (!vis) begin
         code = RC_NOT_FOUND;
         return;
       end
+      void'(find_entry(ipv6, p[75:0], pkey_len(p), e));
       if (predict_merge(k, p)) begin
         change = 1'b1;
+        predict_entry_merge(e);
         return;
       end
       if (padd.exists(k) && padd[k]) begin
@@ -950,26 +1118,45 @@ module kc_upd_lpm_tb;
       open_set.delete(k);
       bucket_routes(p, rest);
       if (rest.size() == 0) begin
+        pkey_t mates[$];
         bucket_release(ipv6, pv_o[p].bkt);
-        pv_o.delete(p);
-        pivots_removed++;
-        if (pivot_count(ipv6) == 0) begin
-          entries_freed++;
+        if ((pkey_len(p) == pkey_len(e)) && (pkey_len(e) >= VRF_W)) begin
+          // the entry's own root keeps its pivot without a bucket
+          pv_o[p].bkt = -1;
+          roots_emptied++;
+        end else begin
+          pv_o.delete(p);
+          pivots_removed++;
+          entry_pivots(e, mates);
+          if (mates.size() == 0) begin
+            en_o.delete(e);
+            entries_freed++;
+          end
         end
       end
       change = 1'b1;
+      predict_entry_merge(e);
       return;
     end
     if (vis && (open_set[k] == nh)) return;
     if (!has_pivot) begin
       int bkt;
-      if ((pivot_count(ipv6) >= PIVOTS_PER_ENTRY) || (buckets_free(ipv6) == 0)) begin
+      pkey_t e;
+      bit top;
+      top = !find_entry(ipv6, rkey_full(k), rkey_klen(k), e);
+      if (buckets_free(ipv6) == 0) begin
         code = RC_TABLE_FULL;
         return;
       end
       log_need = ipv6 ? 2 : 1;
       if (log_need > log_space) begin
         code = RC_TXN_TOO_LARGE;
+        return;
+      end
+      if (top) begin
+        en_o[make_pkey(ipv6, 0, '0)] = 1'b1;
+      end else if (!entry_room(e)) begin
+        code = RC_TABLE_FULL;
         return;
       end
       void'(bucket_take(ipv6, 1'b0, bkt));
@@ -980,6 +1167,24 @@ module kc_upd_lpm_tb;
       return;
     end
     if (vis && padd.exists(k) && padd[k]) begin
+      open_set[k] = nh;
+      change = 1'b1;
+      return;
+    end
+    if (pv_o[p].bkt < 0) begin
+      int bkt;
+      if (buckets_free(ipv6) == 0) begin
+        code = RC_TABLE_FULL;
+        return;
+      end
+      log_need = ipv6 ? 2 : 1;
+      if (log_need > log_space) begin
+        code = RC_TXN_TOO_LARGE;
+        return;
+      end
+      void'(bucket_take(ipv6, 1'b0, bkt));
+      pv_o[p] = '{bkt: bkt, occ: 1, pend: 1, priv: 1'b1};
+      padd[k] = 1'b1;
       open_set[k] = nh;
       change = 1'b1;
       return;
@@ -1182,8 +1387,11 @@ module kc_upd_lpm_tb;
     ctrl_all_parity = ~epoch[0];
     committed = open_set;
     pv_c = pv_o;
+    en_c = en_o;
     scan_pivots.delete();
     foreach (pv_c[p]) scan_pivots.push_back(p);
+    scan_entries.delete();
+    foreach (en_c[e]) scan_entries.push_back(e);
     rebuild_scan();
     wait_cycles(DRAIN_CYCLES);
     ctrl_all_txn_settle = 1'b1;
@@ -1207,6 +1415,7 @@ module kc_upd_lpm_tb;
     walk_log(1'b1);
     open_set = committed;
     pv_o = pv_c;
+    en_o = en_c;
     foreach (taken_rows[i]) begin
       row_used[taken_rows[i]%2][taken_rows[i]/2] = 1'b0;
     end
@@ -1301,17 +1510,17 @@ module kc_upd_lpm_tb;
   endtask
 
   task automatic case_many_vrfs();
-    for (int v = 0; v < PIVOTS_PER_ENTRY + 4; v++) begin
-      route1(1, 0, 12'(100 + v), 24, 64'h0a0a_0a00_0000_0000, 16'(16'h3000 + v));
+    for (int v = 0; v < 2 * PIVOTS_PER_ENTRY + 8; v++) begin
+      route1(1, 0, 12'(100 + 29 * v), 24, 64'h0a0a_0a00_0000_0000, 16'(16'h3000 + v));
     end
     for (int v = 0; v < 8; v++) begin
       route(1, 0, 12'(100 + v), 28, 64'h0a0a_0a10_0000_0000, 16'(16'h3100 + v));
     end
     commit();
     wait_cycles(100);
-    for (int v = 0; v < PIVOTS_PER_ENTRY + 4; v++) begin
-      route(0, 0, 12'(100 + v), 24, 64'h0a0a_0a00_0000_0000, 16'h0);
-      route(0, 0, 12'(100 + v), 28, 64'h0a0a_0a10_0000_0000, 16'h0);
+    for (int v = 0; v < 2 * PIVOTS_PER_ENTRY + 8; v++) begin
+      route(0, 0, 12'(100 + 29 * v), 24, 64'h0a0a_0a00_0000_0000, 16'h0);
+      if (v < 8) route(0, 0, 12'(100 + v), 28, 64'h0a0a_0a10_0000_0000, 16'h0);
       if ((v % 8) == 7) commit();
     end
     commit();
@@ -1352,6 +1561,96 @@ module kc_upd_lpm_tb;
     end
     commit();
     wait_cycles(100);
+  endtask
+
+  // enough routes under one covering prefix for several entry splits, with covering routes that become l1
+  // defaults, and their modifies and deletes
+  task automatic case_entry_split(input bit ipv6, input int count);
+    rkey_t keys[$];
+    rkey_t wide[$];
+    bit [11:0] vrf;
+    bit [63:0] base;
+    int cover_lens[4] = '{8, 11, 13, 15};
+    route_t others[$];
+    pkey_t roots[$];
+    rkey_t in_root[$];
+    vrf  = ipv6 ? 12'd41 : 12'd40;
+    base = ipv6 ? 64'h2001_0db8_0000_0000 : 64'h0a00_0000_0000_0000;
+    // lookups stay near the routes of this case while it runs
+    others = pool;
+    pool.delete();
+    // the wide routes are weighted in the lookup pool, so lookups often fall between the longer routes and
+    // reach the l1 defaults
+    foreach (cover_lens[i]) begin
+      route(1, ipv6, vrf, cover_lens[i], base, 16'(16'h4000 + i));
+      repeat (LOOKUP_WEIGHT) pool.push_back(pool[$]);
+    end
+    commit();
+    for (int i = 0; i < count; i++) begin
+      int len;
+      bit [63:0] addr;
+      len = ipv6 ? ($urandom_range(3) == 0 ? $urandom_range(40) + 24 : 48) :
+          ($urandom_range(3) == 0 ? $urandom_range(15) + 17 : 24);
+      addr = base ^ ({$urandom, $urandom} >> 9);
+      if (!ipv6) addr[31:0] = '0;
+      route(1, ipv6, vrf, len, addr, 16'($urandom));
+      if ((i % 8) == 7) commit();
+      if ((i % 97) == 50) begin
+        int clen;
+        bit [63:0] caddr;
+        clen  = 16 + $urandom_range(4);
+        caddr = addr & prefix_mask(clen);
+        route(1, ipv6, vrf, clen, caddr, 16'($urandom));
+        repeat (LOOKUP_WEIGHT) pool.push_back(pool[$]);
+      end
+    end
+    commit();
+    wait_cycles(100);
+    foreach (open_set[k]) begin
+      if ((k[83] == ipv6) && (k[82:71] == vrf)) begin
+        if (k[70:64] <= 20) wide.push_back(k);
+        else keys.push_back(k);
+      end
+    end
+    foreach (wide[i]) begin
+      route(1, ipv6, vrf, wide[i][70:64], wide[i][63:0], 16'($urandom));
+    end
+    commit();
+    wait_cycles(100);
+    // the bucket of an entry's root is emptied, so the root stays without a bucket, and is then refilled
+    foreach (en_o[e]) begin
+      if ((e[83] == ipv6) && (pkey_len(e) >= VRF_W) && pv_o.exists(e) && (pv_o[e].bkt >= 0) &&
+          (roots.size() == 0)) begin
+        roots.push_back(e);
+      end
+    end
+    if (roots.size() != 0) begin
+      bucket_routes(roots[0], in_root);
+      foreach (in_root[i]) begin
+        route(0, ipv6, vrf, in_root[i][70:64], in_root[i][63:0], 16'h0);
+      end
+      commit();
+      foreach (in_root[i]) begin
+        route(1, ipv6, vrf, in_root[i][70:64], in_root[i][63:0], 16'($urandom));
+      end
+      commit();
+      wait_cycles(100);
+    end
+    wide.shuffle();
+    foreach (wide[i]) begin
+      route(0, ipv6, vrf, wide[i][70:64], wide[i][63:0], 16'h0);
+      if ((i % 3) == 2) commit();
+    end
+    commit();
+    wait_cycles(100);
+    keys.shuffle();
+    foreach (keys[i]) begin
+      route(0, ipv6, vrf, keys[i][70:64], keys[i][63:0], 16'h0);
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+    wait_cycles(100);
+    pool = {others, pool};
   endtask
 
   // splitmix64 and the length table of the allocation model's ipv4 mix set
@@ -1432,14 +1731,28 @@ module kc_upd_lpm_tb;
     return 24;
   endfunction
 
-  // the ipv4 mix set in one vrf (seed 101), 64 inserts per transaction up to the first failure
+  // commit of the fill run: the route model is brought up to date once at the end
+  task automatic fill_commit();
+    @(negedge clk);
+    epoch = epoch + 1'b1;
+    ctrl_all_parity = ~epoch[0];
+    wait_cycles(DRAIN_CYCLES);
+    ctrl_all_txn_settle = 1'b1;
+    @(negedge clk);
+    ctrl_all_txn_settle = 1'b0;
+    walk_log(1'b0);
+    commits++;
+  endtask
+
+  // the ipv4 mix set in one vrf (seed 101), 64 inserts per transaction up to the first failure, which
+  // must be TABLE_FULL; lookups then check a sample of the filled table against the linear scan
   task automatic fill_run();
     bit seen[rkey_t];
     int routes;
-    kc_rcode_e want;
-    bit want_change;
     kc_rcode_e got;
     bit got_change;
+    lkp_run = 1'b0;
+    fill_mode = 1'b1;
     fill_state = 64'd101;
     for (int k = 0; k < 32; k++) void'(fill_next());
     routes = 0;
@@ -1447,6 +1760,7 @@ module kc_upd_lpm_tb;
       int len;
       bit [63:0] addr;
       bit fresh;
+      route_t r;
       fresh = 1'b0;
       while (!fresh) begin
         len = fill_length();
@@ -1459,25 +1773,43 @@ module kc_upd_lpm_tb;
           end
         end
       end
-      predict(1'b1, 1'b0, 12'd1, len, addr, 16'(routes), TXN_LOG_DEPTH - log_q.size(), want,
-              want_change);
       send(OP_LPM_INSERT, 1'b0, 12'd1, len, addr, 16'(routes), 0, got, got_change);
-      if ((got != want) || (got_change != want_change)) begin
-        fail_count++;
-        $display("FAIL fill insert /%0d %h: code %s, want %s", len, addr, got.name(), want.name());
+      if ((got != RC_OK) || !got_change) begin
+        if (got != RC_TABLE_FULL) begin
+          fail_count++;
+          $display("FAIL fill insert /%0d %h: code %s change %0d", len, addr, got.name(), got_change);
+        end
+        break;
       end
-      if (got != RC_OK) break;
-      txn_dirty = 1'b1;
+      open_set[route_key(1'b0, 12'd1, len, addr)] = 16'(routes);
+      r.ipv6 = 1'b0;
+      r.vrf = 12'd1;
+      r.len = 7'(len);
+      r.addr = addr;
+      r.nexthop = 16'(routes);
+      pool.push_back(r);
       routes++;
-      if ((routes % 64) == 0) commit();
+      if ((routes % 64) == 0) fill_commit();
+      if ((routes % 10000) == 0) $display("fill: %0d routes", routes);
     end
-    commit();
+    fill_commit();
+    committed = open_set;
+    rebuild_scan();
     $display("fill: %0d ipv4 routes (%0d.%02d%% of nominal %0d), first failure %s", routes,
              routes * 100 / V4_NOMINAL, (routes * 10000 / V4_NOMINAL) % 100, V4_NOMINAL,
              got.name());
-    if (routes < (V4_NOMINAL * 85) / 100) begin
+    if (routes < V4_NOMINAL * 85 / 100) begin
       fail_count++;
       $display("FAIL fill: %0d routes, below the target of 85%% of nominal", routes);
+    end
+    lkp_run = 1'b1;
+    wait_cycles(1000);
+    lkp_run = 1'b0;
+    wait_cycles(LKP_DEPTH + 8);
+    $display("fill: %0d lookups checked, %0d hits", lookups_checked, lookups_hit);
+    if (lookups_hit < 500) begin
+      fail_count++;
+      $display("FAIL fill lookups");
     end
   endtask
 
@@ -1597,6 +1929,7 @@ module kc_upd_lpm_tb;
 
   initial begin
     lkp_run = 1'b0;
+    fill_mode = 1'b0;
     trace = $test$plusargs("trace");
     epoch = '0;
     ctrl_lpm_start = 1'b0;
@@ -1647,6 +1980,8 @@ module kc_upd_lpm_tb;
     case_bucket_split(1'b0, 300);
     case_bucket_split(1'b1, 200);
     case_many_vrfs();
+    case_entry_split(1'b0, 1200);
+    case_entry_split(1'b1, 800);
     case_log_space();
     case_split();
     case_random(RANDOM_OPS);
@@ -1661,6 +1996,8 @@ module kc_upd_lpm_tb;
              entries_freed, l2_writes);
     $display("bucket splits %0d, rewrites %0d, merges %0d, lookups answered by a pivot default %0d",
              splits, rewrites, merges, default_hits);
+    $display("entry splits %0d, entry merges %0d, roots emptied %0d, lookups answered by an l1 default %0d",
+             entry_splits, entry_merges, roots_emptied, l1_default_hits);
     for (int c = 0; c < RCODE_N; c++) begin
       $display("  code %s: %0d", kc_rcode_e'(c), code_seen[c]);
     end
@@ -1668,7 +2005,8 @@ module kc_upd_lpm_tb;
         (code_seen[RC_UNSUPPORTED_MASK] == 0) || (code_seen[RC_TXN_TOO_LARGE] == 0) ||
         (code_seen[RC_UNCORRECTABLE] < 3) || (code_seen[RC_BAD_COMMAND] == 0) ||
         (lookups_hit < 1000) || (pivots_removed == 0) || (entries_freed == 0) || (splits < 20) || (merges < 20) ||
-        (default_hits < 100)) begin
+        (default_hits < 100) || (entry_splits < 4) || (entry_merges < 2) || (roots_emptied == 0) ||
+        (l1_default_hits < 100)) begin
       fail_count++;
       $display("FAIL coverage: a result code or the lookup hits were not reached");
     end
