@@ -3,7 +3,10 @@ foreach lib $::env(KC_LIBS) {
   read_liberty $lib
 }
 
-read_verilog $::env(KC_NETLIST)
+# the top netlist and, for a top built from separate netlists, those of its children
+foreach netlist $::env(KC_NETLIST) {
+  read_verilog $netlist
+}
 set top kc_alpm
 if { [info exists ::env(KC_TOP)] } {
   set top $::env(KC_TOP)

@@ -1,12 +1,19 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-stat=$1
+# the first argument can name several stat reports, of a top and the separate netlists of its children
+stats=$1
 shift
 
+# shellcheck disable=SC2086
 awk '
+  FNR == 1 {
+    area += file_area
+    file_area = 0
+    delete seen
+  }
   /[Cc]hip area/ {
-    area = $NF
+    file_area = $NF
   }
   {
     name = ""
@@ -29,9 +36,10 @@ awk '
     }
   }
   END {
-    printf "cells %d, flops %d, macros %d, area %s um2\n", cells, flops, macros, area
+    area += file_area
+    printf "cells %d, flops %d, macros %d, area %.0f um2\n", cells, flops, macros, area
   }
-' "$stat"
+' $stats
 
 for report in "$@"; do
   grep -h -E "^failing endpoints|^worst slack|^tns" "$report" | paste -sd ' ' -
@@ -40,14 +48,21 @@ for report in "$@"; do
     /^worst register to register path/ { section = "register to register" }
     section != "" && /^Startpoint:/ && !(section in start) { start[section] = $2 }
     section != "" && /^Endpoint:/ && !(section in end) { end[section] = $2 }
+    section != "" && /data arrival time/ && !(section in arrival) { arrival[section] = $1 }
+
+    # cells on the path, the launching flop included
+    section != "" && !(section in arrival) && /\/[A-Z0-9]+ \([A-Za-z0-9_]+\)$/ { depth[section]++ }
+
     section != "" && /slack \(/ && !(section in slack) { slack[section] = $1 }
     END {
       if ("worst" in start) {
-        print "worst path: " start["worst"] " -> " end["worst"] ", slack " slack["worst"]
+        print "worst path: " start["worst"] " -> " end["worst"] ", " depth["worst"] + 0 " cells, arrival " \
+          arrival["worst"] ", slack " slack["worst"]
       }
       if ("register to register" in start) {
         print "worst register to register path: " start["register to register"] " -> " \
-          end["register to register"] ", slack " slack["register to register"]
+          end["register to register"] ", " depth["register to register"] + 0 " cells, arrival " \
+          arrival["register to register"] ", slack " slack["register to register"]
       }
     }
   ' "$report"
