@@ -15,7 +15,7 @@ TB_SRC    := $(wildcard dv/tb/*.cpp) dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
-.PHONY: all lint test elab model mutants mutants-top mutants-draw alpm-policy clean
+.PHONY: all lint test elab model mutants mutants-top mutants-draw alpm-policy lpm-fill-top clean
 
 all: lint test elab
 
@@ -86,6 +86,10 @@ alpm-policy:
 	mkdir -p $(BUILD)/alpm
 	g++ -O2 -std=c++17 -Wall -Wextra -Werror dv/alpm/alloc_model.cpp -o $(BUILD)/alpm/alloc_model
 	$(BUILD)/alpm/alloc_model
+
+# ipv4 fill of the top level until the first TABLE_FULL, a long run kept outside ci
+lpm-fill-top: $(BUILD)/tb/V$(TOP)
+	$(BUILD)/tb/V$(TOP) +test=lpm_fill_ipv4_top +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 
 include dv/acl/acl.mk
 include syn/synth.mk

@@ -7,6 +7,7 @@
 #include <memory>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "tb_common.h"
@@ -2252,17 +2253,28 @@ void lpm_update_rate(Env& env) {
   gen.ipv6_share = 0.25;
   t->vrfs = gen.vrfs;
   t->random_share = 0.2;
+
+  // every command adds a route that is not held or deletes one that is, so each one changes the table
   std::vector<kc::Route> present;
+  std::set<std::tuple<bool, uint16_t, int, uint64_t>> held;
+  auto key_of = [](const kc::Route& r) { return std::make_tuple(r.ipv6, r.vrf, r.length, r.address); };
+  std::vector<CommandPtr> commands;
+  int inserts = 0;
   const uint64_t start = env.cycle();
+  const uint64_t accepted_before = env.pv.accepted_count();
   for (int n = 0; n < 10000; ++n) {
     if (present.size() < 2000 || env.rng.chance(0.45)) {
       kc::Route r = gen.make(env.rng, present);
+      while (held.count(key_of(r))) r = gen.make(env.rng, present);
+      held.insert(key_of(r));
       present.push_back(r);
       if (t->routes.size() < 4000) t->routes.push_back(r);
-      lpm_insert(env, r);
+      commands.push_back(lpm_insert(env, r));
+      ++inserts;
     } else {
       const size_t i = env.rng.range(0, present.size() - 1);
-      lpm_delete(env, present[i]);
+      commands.push_back(lpm_delete(env, present[i]));
+      held.erase(key_of(present[i]));
       present[i] = present.back();
       present.pop_back();
     }
@@ -2272,9 +2284,15 @@ void lpm_update_rate(Env& env) {
   }
   env.wait_commands(8000000);
   const uint64_t cycles = env.cycle() - start;
-  std::printf("lpm_update_rate: 10000 route commands in %llu cycles with lookups in 75%% of cycles\n",
-              (unsigned long long)cycles);
+  const double load = double(env.pv.accepted_count() - accepted_before) / cycles;
+  size_t done = 0;
+  for (const auto& c : commands) done += env.receipt_of(c).got.code == rc::kOk;
+  std::printf("lpm_update_rate: %zu route commands (%d inserts, %zu deletes), %zu answered OK, in %llu cycles "
+              "(target 4000000) with lookups accepted in %.1f%% of cycles\n",
+              commands.size(), inserts, commands.size() - inserts, done, (unsigned long long)cycles, 100.0 * load);
   expect_quiet_tables(env);
+  expect(done == commands.size(), format("%zu of %zu route commands answered OK", done, commands.size()));
+  expect(load >= 0.745, format("lookups were accepted in %.1f%% of cycles, below 75%%", 100.0 * load));
   expect(cycles <= 4000000, format("10000 route commands took %llu cycles, the target is 4000000",
                                    (unsigned long long)cycles));
   expect(counts.lpm_hit > 100000, "too few lookups hit routes");
