@@ -87,8 +87,8 @@ known-issues list carries it.
      - The LPM key is VRF then address, and L1 pivots shorter than the VRF span several VRFs. The split policy is
        tried in a C++ allocator model first (:doc:`alpm_policy`).
      - ``make alpm-policy``: 103.4 to 105.4% of nominal with 1,024 VRFs, every set at or above 93.3%. In the RTL,
-       ``lpm_vrfs`` (hundreds of VRFs sharing L1 entries) fails with table full at the 65th VRF of a family, because
-       the L1 entry split is not built; it is a listed known failure.
+       ``lpm_vrfs`` (hundreds of VRFs sharing L1 entries, with L1 entry splits under lookups) and the unit
+       testbench's IPv4 fill (135,896 routes, 103.7% of nominal).
    * - DR-11
      - One stage held the L2 ECC check, pivot compare, 32-way select and L3 address, about 4.5 add delays against 2.
      - medium
@@ -102,7 +102,7 @@ known-issues list carries it.
        undo log per epoch.
      - Undo log: every top-level test. EM fill runs: ``em_fill_0`` to ``em_fill_2``. ACL fills under lookups:
        ``acl_fill``, ``acl_fill_halving``. LPM: ``lpm_fill_ipv4`` (unit testbench, batches of 64 inserts) and
-       ``lpm_update_rate``, both listed known failures until the L1 entry split is built.
+       ``lpm_update_rate``, both listed known failures because one run needs more than the 20-minute limit.
    * - DR-13
      - Sixteen one-bank ACL groups of 256 rules overflow about 800 rules into a 256-entry array.
      - medium
@@ -118,8 +118,8 @@ known-issues list carries it.
      - Underfilled buckets and L1 entries merge into their parents on delete by the same copy-on-write
        (:doc:`alpm_policy`). In the allocator model the emptied-churn case merged 267 L1 entries down to 1 and the
        second VRF then filled to 103.9% of nominal.
-     - ``make alpm-policy`` (emptied-churn set), ``dv/unit/upd_lpm`` (bucket merges). L1 entry merges are not built
-       in the RTL yet.
+     - ``make alpm-policy`` (emptied-churn set), ``dv/unit/upd_lpm`` (bucket and L1 entry merges). The emptied-churn
+       set itself is run in the allocator model only.
    * - R2-2
      - A cuckoo chain leaves an entry only in the stash while its old slot is overwritten. With the stash compared
        one stage before the row read, a lookup can find it in neither place.

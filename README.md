@@ -56,8 +56,9 @@ pivots, but does not yet split L1 entries, so the LPM fill target is missed by f
   VRF default table, and the fallback route, pivot default, L1 default, VRF default.
 - ALPM updates: `LPM_INSERT` and `LPM_DELETE` for both families and every length (length 0 in the VRF default table),
   copy-on-write of L2 rows, in-place pending L3 slots, free-row and free-bucket bitmaps, bucket splits at the
-  policy's trie node, an L1 entry taking up to four L2 rows (64 pivots), pivot defaults for covering routes, bucket
-  merges and frees, and `SET_SPLIT` over free rows. One L1 entry per family (no L1 entry split yet).
+  policy's trie node, an L1 entry taking up to four L2 rows (64 pivots), L1 entry splits when an entry cannot grow,
+  VRF-spanning L1 entries with one root pivot per VRF, pivot and L1 defaults for covering routes (the L1 defaults by
+  a sweep of the L1 flops), bucket and L1 entry merges and frees, and `SET_SPLIT` over free rows.
 - ACL: 32 hashed banks of 64 rows assigned to up to 16 run-time groups by `ACL_GROUP`, a 256-entry flop ternary
   overflow array at fixed positions, lane winners and a 17-way priority merge (ties to the lower rule ID),
   `ACL_INSERT` and `ACL_DELETE` with k-choice placement by the least loaded row.
@@ -104,7 +105,7 @@ make lint test elab formal mutants
 
 This is the command that CI runs. Outside CI, `make mutants-top` runs the deliberate faults that only top-level
 tests catch, `make model` runs the Murphi protocol models (it needs rumur), `make coverage` measures line and branch
-coverage, `make synth` and `make synth-units` synthesize and time the design and its lookup units with the OpenROAD
+coverage, `make synth` and `make synth-units` synthesize and time the design and its units with the OpenROAD
 flow, `make alpm-policy` runs the ALPM allocator model and `make acl-placement` the ACL placement model.
 
 ## Measured results
@@ -116,31 +117,37 @@ flow, `make alpm-policy` runs the ALPM allocator model and `make acl-placement` 
 | EM load factor at the first insert failure, 144-bit keys | 98.4% | at least 90% | `make test` (`em_fill_1`) |
 | EM load factor at the first insert failure, even mix | 95.9% | at least 90% | `make test` (`em_fill_2`) |
 | LPM fill before the first failure, allocator model | 93.3% to 105.4% of nominal over 16 route sets | at least 85% | `make alpm-policy` (model only, not the RTL) |
-| LPM fill before the first failure, RTL, IPv4 mix in one VRF | 709 routes, 0.54% of nominal (missed) | at least 85% | `make test` (`lpm_fill_ipv4`, a known failure) |
-| 10,000 route updates under 75% lookup load | not measured: the mix over 64 VRFs needs more than 64 pivots per family and is refused without the L1 entry split | within 4,000,000 cycles | `make test` (`lpm_update_rate_s1`, a known failure) |
+| LPM fill before the first failure, RTL, IPv4 mix in one VRF | 135,896 routes, 103.7% of nominal, in a run of about an hour that CI stops at 20 minutes | at least 85% | `make test` (`lpm_fill_ipv4`, listed as a known failure because of its run time) |
+| 10,000 route updates under 75% lookup load | not measured: the run needs about 4,000,000 cycles and stops at the 20-minute limit of a run | within 4,000,000 cycles | `make test` (`lpm_update_rate_s1`, a known failure) |
 | ACL rules held before the first failure, allocator model | 4,096 or more in every group layout (worst 4,621) | 4,096 | `make acl-placement` (placement model) |
 | ACL rules held at the top level under lookups, 15 groups of 200 and one of 1,096 | 4,096, first refusal at rule 5,647 | 4,096 | `make test` (`acl_fill_s1`) |
 | ACL rules held at the top level under lookups, halving group sizes | 4,096 with no refusal | 4,096 | `make test` (`acl_fill_halving_s1`) |
 | lookup units, setup slack at 2.5 ns, slow corner, before placement | `kc_resolve` +1,760 ps, `kc_keybld` +1,215 ps, `kc_em_lkp` +1,499 ps, `kc_lpm_lkp` +845 ps, `kc_lpm_l1` +909 ps; the ACL units not timed | at least 0 | `make synth-units` |
+| update engines, setup slack at 2.5 ns, slow corner, before placement | `kc_upd_scan` +1,433 ps; the other engines not timed | at least 0 | `make synth-unit UNIT=kc_upd_scan` |
 | lookup-unit area before placement | `kc_resolve` 829 um2, `kc_keybld` 15,612 um2, `kc_em_lkp` 2,464 um2, `kc_lpm_lkp` 4,393 um2, `kc_lpm_l1` 98,182 um2, `kc_acl_lkp` 33,246 um2 | | `make synth-units` |
 | RAM macros at full size | 854 (368 `fakeram7_256x256`, 448 `fakeram7_64x256`, 6 `fakeram7_2048x39`, 17 `fakeregfile_128x64`, 15 `fakeregfile_64x64`) | every RAM over 4,096 bits | `make synth` (elaborated netlist) |
-| full-design cells, flops, area and slack | not obtained, synthesis ran out of memory | slack of at least 0 at 2.5 ns | `make synth` |
+| full-design cells, flops, area and slack | not obtained: a flat run ran out of memory, and the per-child run has not completed | slack of at least 0 at 2.5 ns | `make synth` |
 | deliberate one-line faults caught | see `dv/mutants/mutants.tsv` and the known issues | every one caught or proved equivalent | `make mutants` (unit testbenches), `make mutants-top` (top-level tests) |
 
-Full-design `make synth` runs out of memory on a 24 GB machine during coarse synthesis. `make synth-units`
-synthesizes and times the lookup units one at a time, before placement and with an ideal clock.
+`make synth` synthesizes every child of `kc_alpm` as its own netlist, then the top with the children as black
+boxes, and times the linked netlists at both corners. It has not completed on this release. `make synth-units`
+synthesizes and times units one at a time, before placement and with an ideal clock.
 
 ## Known issues
 
 Features not built yet, and what they leave missing:
 
-- ALPM update engine: no L1 entry split or merge, no L1 default maintenance, no root pivots per VRF and no evacuation
-  for `SET_SPLIT`. Each family has one L1 entry of at most 64 pivots in four L2 rows, so at most 64 VRFs per family
-  hold routes and the IPv4 fill stops at 709 routes (0.54% of nominal, target 85%). An insert past these limits is
-  answered `TABLE_FULL`, and `SET_SPLIT` moves the split only across free rows. The plan stage of the engine (a
-  64-pivot image, route packing and the anchor search) is one cycle and has not been timed. Runs of `lpm_fill_ipv4`,
-  `lpm_update_rate`, `lpm_set_split`, `lpm_vrfs`, `lpm_nested` and `lpm_defaults` are listed in
-  `dv/tests/cases/known_fail.list`.
+- ALPM update engine: `SET_SPLIT` moves the split only across free rows and answers `TABLE_FULL` when a live bucket
+  is in the way, because evacuation is not built (`lpm_set_split`). The plan steps of the engine (the 64-pivot
+  image, route packing, the anchor search, and the entry split and merge packing) are one cycle each and have not
+  been timed. A bucket merge into an anchor without a bucket is not made.
+- The IPv4 fill figure was measured by the unit testbench's fill mode (`lpm_fill_ipv4`) before the engine was merged
+  with two later fixes (the VRF-default log rule and the fill check of the testbench), and not repeated after them,
+  because the run takes about an hour. Fills of the IPv6 and many-VRF route sets are measured in the allocation model
+  only. The top-level fill (`make lpm-fill-top`) has not been run.
+- The update-rate run (`lpm_update_rate`) now counts only commands that change the table and checks the lookup load,
+  but at the harness's speed it needs more than the 20-minute limit of a run, so the 4,000,000-cycle target is not
+  measured.
 - The ALPM engine ignores the pending bit of an uncorrectable VRF default word when it decides whether the row is
   already in the transaction log (`ecc_lpm`). Whether an uncorrectable L2 or L3 word can make it skip a log row in
   the same way has not been examined or tested.
@@ -161,9 +168,13 @@ Features not built yet, and what they leave missing:
   bits moved by cuckoo chains are checked exactly only in the unit testbench `dv/unit/hitmem`.
 - Simulation speed: the top-level harness runs a few thousand cycles per second, and its C++ takes many minutes to
   compile.
-- Synthesis: full-design synthesis does not complete on a 24 GB machine (Yosys was killed at 8.2 GB, 21.5 minutes into
-  coarse synthesis), so the design has no cell count, area or slack. `kc_acl_lkp` is synthesized but not timed, and
-  `kc_acl_ovf` and the update engines have no synthesis figures, so no ACL or update path has been checked at 400 MHz.
+- Synthesis: a flat synthesis of the whole design ran out of memory on a 24 GB machine (Yosys was killed at 8.2 GB,
+  21.5 minutes into coarse synthesis). `make synth` now builds the 22 children one at a time (each run peaked at 1 to
+  2.5 GB), but its run did not complete on a shared machine, so the design has no cell count, area or slack.
+  `kc_acl_lkp` stayed in logic mapping for over an hour and was not timed, and `kc_acl_ovf` and every update engine
+  except `kc_upd_scan` have no synthesis figures, so no ACL path and no update path other than the scan has been
+  checked at 400 MHz. Unit figures put 0.5 ns of input and output delay on every port, so paths between children are
+  checked only by the full run.
   The two host command queues (64 x 65 bits) are flop arrays, not macros. Not run on this release: `make pnr`,
   `make coverage` and the gate-level check from unknown state.
 - The formal proofs cover the FIFO, a table-memory bank, the stash and the command queues only (`doc/formal.rst`).
@@ -183,5 +194,5 @@ Features not built yet, and what they leave missing:
   eqy or covered by a new test. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`.
 - Rule IDs are unique only among rules with the same match. Two ACL rules with different matches and one rule ID can
   both win a tie, and the answer then names either.
-- The update controller (`kc_upd_ctrl.sv`, 840 lines), `kc_upd_lpm.sv` (735 lines) and `kc_upd_rehash.sv` (691 lines)
-  are longer than the house limit of about 600 lines.
+- The update controller (`kc_upd_ctrl.sv`, 840 lines), `kc_upd_lpm.sv` (1,123 lines), `kc_upd_lpm_plan.sv` (680 lines)
+  and `kc_upd_rehash.sv` (691 lines) are longer than the house limit of about 600 lines.
