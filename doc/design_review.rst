@@ -102,7 +102,8 @@ known-issues list carries it.
        undo log per epoch.
      - Undo log: every top-level test. EM fill runs: ``em_fill_0`` to ``em_fill_2``. ACL fills under lookups:
        ``acl_fill``, ``acl_fill_halving``. LPM: ``lpm_fill_ipv4`` (unit testbench, batches of 64 inserts) and
-       ``lpm_update_rate``, both listed known failures because one run needs more than the 20-minute limit.
+       ``lpm_update_rate`` (905,862 cycles for 10,000 route commands under 75% lookup load). The LPM fill run
+       needs about an hour and is a listed known failure for its run time.
    * - DR-13
      - Sixteen one-bank ACL groups of 256 rules overflow about 800 rules into a 256-entry array.
      - medium

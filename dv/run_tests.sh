@@ -11,7 +11,7 @@ mkdir -p "$logs"
 run_one() {
   local build=$1 name=$2 cmd=$3
   local log="$build/logs/$name.log"
-  if timeout 1200 bash -c "$cmd" >"$log" 2>&1; then
+  if timeout 1800 bash -c "$cmd" >"$log" 2>&1; then
     echo "PASS $name"
   else
     echo "FAIL $name (rc $?)"

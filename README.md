@@ -117,8 +117,8 @@ flow, `make alpm-policy` runs the ALPM allocator model and `make acl-placement` 
 | EM load factor at the first insert failure, 144-bit keys | 98.4% | at least 90% | `make test` (`em_fill_1`) |
 | EM load factor at the first insert failure, even mix | 95.9% | at least 90% | `make test` (`em_fill_2`) |
 | LPM fill before the first failure, allocator model | 93.3% to 105.4% of nominal over 16 route sets | at least 85% | `make alpm-policy` (model only, not the RTL) |
-| LPM fill before the first failure, RTL, IPv4 mix in one VRF | 135,896 routes, 103.7% of nominal, in a run of about an hour that CI stops at 20 minutes | at least 85% | `make test` (`lpm_fill_ipv4`, listed as a known failure because of its run time) |
-| 10,000 route updates under 75% lookup load | not measured: the run needs about 4,000,000 cycles and stops at the 20-minute limit of a run | within 4,000,000 cycles | `make test` (`lpm_update_rate_s1`, a known failure) |
+| LPM fill before the first failure, RTL, IPv4 mix in one VRF | 135,896 routes, 103.7% of nominal, in a run of about an hour that `make test` stops at 30 minutes | at least 85% | `make test` (`lpm_fill_ipv4`, listed as a known failure because of its run time) |
+| 10,000 route updates under 75% lookup load | 905,862 cycles (6,002 inserts and 3,998 deletes, every one answered `OK`, lookups accepted in 75.0% of cycles) | within 4,000,000 cycles | `make test` (`lpm_update_rate_s1`) |
 | ACL rules held before the first failure, allocator model | 4,096 or more in every group layout (worst 4,621) | 4,096 | `make acl-placement` (placement model) |
 | ACL rules held at the top level under lookups, 15 groups of 200 and one of 1,096 | 4,096, first refusal at rule 5,647 | 4,096 | `make test` (`acl_fill_s1`) |
 | ACL rules held at the top level under lookups, halving group sizes | 4,096 with no refusal | 4,096 | `make test` (`acl_fill_halving_s1`) |
@@ -145,9 +145,6 @@ Features not built yet, and what they leave missing:
   with two later fixes (the VRF-default log rule and the fill check of the testbench), and not repeated after them,
   because the run takes about an hour. Fills of the IPv6 and many-VRF route sets are measured in the allocation model
   only. The top-level fill (`make lpm-fill-top`) has not been run.
-- The update-rate run (`lpm_update_rate`) now counts only commands that change the table and checks the lookup load,
-  but at the harness's speed it needs more than the 20-minute limit of a run, so the 4,000,000-cycle target is not
-  measured.
 - The ALPM engine ignores the pending bit of an uncorrectable VRF default word when it decides whether the row is
   already in the transaction log (`ecc_lpm`). Whether an uncorrectable L2 or L3 word can make it skip a log row in
   the same way has not been examined or tested.
