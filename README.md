@@ -106,7 +106,8 @@ make lint test elab formal mutants
 This is the command that CI runs. Outside CI, `make mutants-top` runs the deliberate faults that only top-level
 tests catch, `make model` runs the Murphi protocol models (it needs rumur), `make coverage` measures line and branch
 coverage, `make synth` and `make synth-units` synthesize and time the design and its units with the OpenROAD
-flow, `make alpm-policy` runs the ALPM allocator model and `make acl-placement` the ACL placement model.
+flow, `make alpm-policy` runs the ALPM allocator model, `make acl-placement` the ACL placement model and
+`make lpm-fill-top` the IPv4 fill of the top level.
 
 ## Measured results
 
