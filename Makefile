@@ -3,9 +3,12 @@ RTL_F   := rtl/kc_alpm.f
 CHK_F   := rtl/kc_alpm_chk.f
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
-SEEDS   ?=
-# the harness is over 150 MB of generated C++, so it is compiled at -O1; mutant copies use -O0
-TB_OPT  ?= -O1
+# the harness is over 150 MB of generated C++, so it is compiled at -O1 and its cold code at -O0; mutant copies
+# build it at -O0
+TB_OPT   ?= -O1
+UNIT_OPT ?= -O1
+# the ci simulators carry line and cover-point counters, so make coverage reads the data that make test wrote
+COVERAGE ?= --coverage-line --coverage-user
 
 export TMPDIR ?= /tmp
 
@@ -15,7 +18,7 @@ TB_SRC    := $(wildcard dv/tb/*.cpp) dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
-.PHONY: all lint test elab model mutants mutants-top mutants-draw alpm-policy lpm-fill-top clean
+.PHONY: all lint test elab model mutants mutants-top mutants-draw alpm-policy targets lpm-fill-top clean
 
 all: lint test elab
 
@@ -31,16 +34,21 @@ lint:
 # top-level harness
 $(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) $(COVERAGE) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) -Mdir $(BUILD)/tb -o V$(TOP) \
 	  -f $(RTL_F) -f $(CHK_F) \
-	  -CFLAGS "-std=c++17 $(TB_OPT) -DVL_USER_FATAL -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
-	  -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0" \
+	  -CFLAGS "-std=c++17 -DVL_USER_FATAL -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  $(addprefix $(CURDIR)/,$(TB_SRC))
 
-# unit testbenches
-UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style --CFLAGS "-O1 -std=c++17"
+# unit testbenches; a coverage build gets a main that also writes the data when the testbench calls exit
+UNIT_BASE := --timing --assert -j $(JOBS) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+             --CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+ifeq ($(strip $(COVERAGE)),)
+UNIT_FLAGS := --binary $(UNIT_BASE)
+else
+UNIT_FLAGS := --cc --exe --build --prefix Vcov_top $(COVERAGE) $(UNIT_BASE) $(CURDIR)/dv/cov/kc_cov_main.cpp
+endif
 
 $(BUILD)/unit_tmem/Vtb_tmem: $(RTL_SRC) $(wildcard dv/unit/tmem/*)
 	mkdir -p $(BUILD)/unit_tmem
@@ -65,17 +73,29 @@ UNIT_BINS := $(BUILD)/unit_tmem/Vtb_tmem $(BUILD)/unit_upd_em/Vtb_upd_em $(BUILD
 # unit testbenches of the alpm and acl engines add their rules and binaries
 include $(wildcard dv/unit/*/unit.mk)
 
-# the binaries build two at a time, each with half the cores, to stay within memory
-test:
-	$(MAKE) -j2 JOBS=$$(( ($(JOBS) + 1) / 2 )) $(BUILD)/tb/V$(TOP) $(UNIT_BINS) $(BUILD)/model/model_selftest
-	bash dv/run_tests.sh $(BUILD) $(JOBS)
+# the harness first, because it takes longest; the binaries build two at a time, each with half the cores, to stay
+# within memory
+SIM_BINS := $(BUILD)/tb/V$(TOP) $(UNIT_BINS) $(BUILD)/model/model_selftest
+
+.PHONY: sims
+sims:
+	$(MAKE) -j2 JOBS=$$(( ($(JOBS) + 1) / 2 )) $(SIM_BINS)
+
+# every run of a coverage build writes its own data file, which make coverage merges
+test: sims
+	rm -rf $(BUILD)/cov/data
+	bash dv/run_tests.sh $(BUILD) $(JOBS) ci $(if $(strip $(COVERAGE)),$(BUILD)/cov/data)
+
+# runs that measure the targets, outside ci
+targets: sims
+	bash dv/run_tests.sh $(BUILD) $(JOBS) targets
+
+# the ipv4 fill of the top level alone
+lpm-fill-top: $(BUILD)/tb/V$(TOP)
+	$(BUILD)/tb/V$(TOP) +test=lpm_fill_ipv4_top +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 
 # elaboration: latches, loops, undriven and multiply driven nets
-elab:
-	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang --top $(TOP) -f $(RTL_F); hierarchy -check -top $(TOP); \
-	  proc; flatten; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" 
-	@echo "elab: clean"
+include syn/elab.mk
 
 # protocol models, outside ci
 model:
@@ -87,13 +107,10 @@ alpm-policy:
 	g++ -O2 -std=c++17 -Wall -Wextra -Werror dv/alpm/alloc_model.cpp -o $(BUILD)/alpm/alloc_model
 	$(BUILD)/alpm/alloc_model
 
-# ipv4 fill of the top level until the first TABLE_FULL, a long run kept outside ci
-lpm-fill-top: $(BUILD)/tb/V$(TOP)
-	$(BUILD)/tb/V$(TOP) +test=lpm_fill_ipv4_top +seed=1 +verilator+rand+reset+2 +verilator+seed+1
-
 include dv/acl/acl.mk
 include syn/synth.mk
 include dv/formal/formal.mk
+include dv/cov/coverage.mk
 
 # ci runs the mutants that a unit testbench catches; those caught only at the top level each need a build of the
 # harness and run outside ci
@@ -108,4 +125,3 @@ mutants-draw:
 
 clean:
 	rm -rf $(BUILD)
-include dv/cov/coverage.mk

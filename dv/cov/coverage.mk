@@ -1,26 +1,10 @@
-# line, branch and cover-property coverage over the cases of make test
-COV_DIR   := $(BUILD)/coverage
-COV_FLAGS := --coverage-line --coverage-user
-COV_MIN   ?= 90
-
-# simulators and other programs that run_tests.sh calls, relative to its build folder
-COV_SIMS  := tb/V$(TOP) $(UNIT_BINS:$(BUILD)/%=%)
-COV_OTHER := model/model_selftest
-
-# the unit testbenches get a main that also writes the data when the testbench calls exit
-COV_UNIT_FLAGS := $(subst --binary,--cc --exe --build --timing --prefix Vcov_top,$(UNIT_FLAGS)) \
-                  $(CURDIR)/dv/cov/kc_cov_main.cpp
+# line, branch and cover-property coverage of the runs of make test, whose simulators carry the counters
+COV_MIN ?= 90
 
 .PHONY: coverage
 
-# a change of the coverage options or main starts the coverage builds afresh
-$(COV_DIR)/bin/.options: dv/cov/coverage.mk dv/cov/kc_cov_main.cpp
-	rm -rf $(COV_DIR)/bin
-	mkdir -p $(COV_DIR)/bin
-	touch $@
-
-# the simulators are built by the recipes of make test with the coverage options added
-coverage: $(COV_DIR)/bin/.options
-	$(MAKE) --no-print-directory BUILD=$(COV_DIR)/bin VERILATOR="$(VERILATOR) $(COV_FLAGS)" \
-	  UNIT_FLAGS='$(COV_UNIT_FLAGS)' $(addprefix $(COV_DIR)/bin/,$(COV_SIMS) $(COV_OTHER))
-	bash dv/cov/run.sh $(COV_DIR) $(JOBS) $(COV_MIN) "$(COV_SIMS)" "$(COV_OTHER)"
+# the data of an earlier make test in this build folder is used; without it the tests run first
+coverage:
+	@test -n "$(strip $(COVERAGE))" || { echo "coverage: the simulators were built without COVERAGE"; exit 1; }
+	@[ -s $(BUILD)/logs/ci/summary ] && [ -d $(BUILD)/cov/data ] || $(MAKE) --no-print-directory test
+	bash dv/cov/report.sh $(BUILD)/cov $(COV_MIN)

@@ -41,7 +41,7 @@ mutate_one() {
   case "$test" in unit_*) ;; *) cmd="$cmd +test=$test +seed=1 +first_fail=1" ;; esac
 
   if ! (cd "$work" && OBJCACHE=ccache CCACHE_DIR="$build/ccache" CCACHE_BASEDIR="$work" \
-    make -s BUILD=build JOBS=2 TB_OPT=-O0 "$target" >build.log 2>&1); then
+    make -s BUILD=build JOBS=2 TB_OPT=-O0 COVERAGE= "$target" >build.log 2>&1); then
     echo "$id NOBUILD"
     return
   fi

@@ -2262,8 +2262,12 @@ void lpm_update_rate(Env& env) {
   int inserts = 0;
   const uint64_t start = env.cycle();
   const uint64_t accepted_before = env.pv.accepted_count();
-  for (int n = 0; n < 10000; ++n) {
-    if (present.size() < 2000 || env.rng.chance(0.45)) {
+  // the target is 10,000 commands in 4,000,000 cycles; a shorter run is held to the same rate
+  const long total = plusarg_long("commands", 10000);
+  const uint64_t target = static_cast<uint64_t>(total) * 400;
+  const size_t prefill = static_cast<size_t>(std::min<long>(2000, total / 5));
+  for (long n = 0; n < total; ++n) {
+    if (present.size() < prefill || env.rng.chance(0.45)) {
       kc::Route r = gen.make(env.rng, present);
       while (held.count(key_of(r))) r = gen.make(env.rng, present);
       held.insert(key_of(r));
@@ -2288,14 +2292,15 @@ void lpm_update_rate(Env& env) {
   size_t done = 0;
   for (const auto& c : commands) done += env.receipt_of(c).got.code == rc::kOk;
   std::printf("lpm_update_rate: %zu route commands (%d inserts, %zu deletes), %zu answered OK, in %llu cycles "
-              "(target 4000000) with lookups accepted in %.1f%% of cycles\n",
-              commands.size(), inserts, commands.size() - inserts, done, (unsigned long long)cycles, 100.0 * load);
+              "(target %llu) with lookups accepted in %.1f%% of cycles\n",
+              commands.size(), inserts, commands.size() - inserts, done, (unsigned long long)cycles,
+              (unsigned long long)target, 100.0 * load);
   expect_quiet_tables(env);
   expect(done == commands.size(), format("%zu of %zu route commands answered OK", done, commands.size()));
   expect(load >= 0.745, format("lookups were accepted in %.1f%% of cycles, below 75%%", 100.0 * load));
-  expect(cycles <= 4000000, format("10000 route commands took %llu cycles, the target is 4000000",
-                                   (unsigned long long)cycles));
-  expect(counts.lpm_hit > 100000, "too few lookups hit routes");
+  expect(cycles <= target, format("%ld route commands took %llu cycles, the target is %llu", total,
+                                  (unsigned long long)cycles, (unsigned long long)target));
+  expect(counts.lpm_hit > static_cast<uint64_t>(10 * total), "too few lookups hit routes");
 }
 
 }  // namespace

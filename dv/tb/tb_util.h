@@ -3,9 +3,12 @@
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <random>
 #include <stdexcept>
 #include <string>
+
+#include "verilated.h"
 
 namespace tb {
 
@@ -63,6 +66,14 @@ inline uint64_t name_hash(const std::string& name) {
   uint64_t h = 1469598103934665603ULL;
   for (char c : name) h = (h ^ static_cast<uint8_t>(c)) * 1099511628211ULL;
   return h;
+}
+
+// a run-length argument such as +commands=2000, so that ci runs a short form of a target run
+inline long plusarg_long(const char* name, long fallback) {
+  const std::string prefix = std::string(name) + "=";
+  const std::string match = Verilated::threadContextp()->commandArgsPlusMatch(prefix.c_str());
+  if (match.size() <= prefix.size() + 1) return fallback;
+  return std::strtol(match.c_str() + prefix.size() + 1, nullptr, 0);
 }
 
 }  // namespace tb
