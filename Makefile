@@ -31,11 +31,12 @@ lint:
 	for f in $$(cat $(RTL_F) $(CHK_F)); do verible-verilog-format --verify $$f || exit 1; done
 	@echo "lint: clean"
 
-# top-level harness
+# top-level harness; its scheduler sees the whole flat design, so a combinational loop through several children
+# stops the build (make elab checks one child at a time)
 $(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR)
 	mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(COVERAGE) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) -Mdir $(BUILD)/tb -o V$(TOP) \
+	  -Wno-fatal -Wno-lint -Wno-style -Werror-UNOPTFLAT --top-module $(TOP) -Mdir $(BUILD)/tb -o V$(TOP) \
 	  -f $(RTL_F) -f $(CHK_F) \
 	  -CFLAGS "-std=c++17 -DVL_USER_FATAL -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
