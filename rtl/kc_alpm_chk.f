@@ -8,6 +8,7 @@ rtl/chk/kc_em_stash_chk.sv
 rtl/chk/kc_hitmem_chk.sv
 rtl/chk/kc_resolve_chk.sv
 rtl/chk/kc_em_bind.sv
+rtl/chk/kc_hitmem_bind.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_em_chk.sv
 rtl/chk/kc_upd_rehash_chk.sv

@@ -7,5 +7,6 @@ rtl/em/kc_hitmem.sv
 rtl/acl/kc_acl_hit.sv
 rtl/chk/kc_hitmem_chk.sv
 rtl/chk/kc_acl_hit_chk.sv
+rtl/chk/kc_hitmem_bind.sv
 dv/unit/hitmem/tb_hitmem_bind.sv
 dv/unit/hitmem/tb_hitmem.sv

@@ -5,5 +5,6 @@ rtl/em/kc_hitmem.sv
 rtl/upd/kc_upd_scan.sv
 rtl/chk/kc_hitmem_chk.sv
 rtl/chk/kc_upd_scan_chk.sv
+rtl/chk/kc_hitmem_bind.sv
 dv/unit/upd_scan/tb_upd_scan_bind.sv
 dv/unit/upd_scan/tb_upd_scan.sv

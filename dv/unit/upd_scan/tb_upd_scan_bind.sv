@@ -17,33 +17,3 @@ bind kc_upd_scan kc_upd_scan_chk u_upd_scan_chk (
     .hitmem_scan_rvalid  (hitmem_scan_rvalid),
     .hitmem_scan_rdata   (hitmem_scan_rdata)
 );
-bind kc_hitmem kc_hitmem_chk u_hitmem_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .em_res_s13          (em_res_s13),
-    .em_hitmem_wide_s13  (em_hitmem_wide_s13),
-    .upd_hitmem_clr_valid(upd_hitmem_clr_valid),
-    .upd_hitmem_clr_loc  (upd_hitmem_clr_loc),
-    .upd_hitmem_clr_wide (upd_hitmem_clr_wide),
-    .hitmem_host_hit_drop(hitmem_host_hit_drop),
-    .scan_hitmem_req     (scan_hitmem_req),
-    .scan_hitmem_stash   (scan_hitmem_stash),
-    .scan_hitmem_age     (scan_hitmem_age),
-    .scan_hitmem_addr    (scan_hitmem_addr),
-    .hitmem_scan_gnt     (hitmem_scan_gnt),
-    .hitmem_scan_rvalid  (hitmem_scan_rvalid),
-    .hitmem_scan_rdata   (hitmem_scan_rdata),
-    .sram_re             (sram_re),
-    .sram_we             (sram_we),
-    .sram_waddr          (sram_waddr),
-    .sram_wdata          (sram_wdata),
-    .hit_mod_valid       (hit_mod_valid),
-    .hit_mod_write       (hit_mod_write),
-    .hit_mod_stash       (hit_mod_stash),
-    .hit_mod_addr        (hit_mod_addr),
-    .hit_mod_forward     (hit_mod_forward),
-    .hit_mod_base        (hit_mod_base),
-    .hit_wr_write        (hit_wr_write),
-    .hit_wr_addr         (hit_wr_addr),
-    .hit_wr_data         (hit_wr_data)
-);
