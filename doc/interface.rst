@@ -2256,7 +2256,8 @@ two ages.
      - When the row write that puts an entry back into a bucket (at its new place, or at its old place during a
        rollback) completes, the bits of the entry's move-reserve copy are copied to its slot or slots.
    * - Compaction
-     - The bits of the moved entry are copied to its new slot before the bits of the new key's slots are cleared.
+     - When the row write that moves the entry and places the new key completes, the bits of the moved entry are
+       copied to its new slot. The bits of the new key's slots are cleared after that copy.
    * - Rehash copy
      - The bits of the old slot are copied to the new slots when the copy is written. When the old slots are
        emptied, a drain after the cursor has passed the row, the old slot's bits are merged into the new slots' bits,
@@ -2273,10 +2274,14 @@ A lookup hit is not applied, and is counted in ``HIT_DROPS`` and ``IRQ_STATUS`` 
 * The hit names a slot that a cuckoo, rollback or compaction row write has just given to another entry. For 22 cycles
   (``LOOKUP_LATENCY``) after the engine hands over the move of such a write, a hit naming any slot of that write is
   dropped, because it can come from a lookup that read the row before the write as well as after it. At most four
-  rows are guarded at once, which the engine's chain rate never exceeds. The move of a cuckoo or rollback write is
-  handed over when the write has completed. The move of a compaction is handed over when the command is applied,
-  before its row write, so a compaction write that waits for its table port longer than the guard can let a late
-  hit of the moved entry land in the new key's slot.
+  rows are guarded at once, which the engine's chain rate never exceeds.
+
+The engine hands over the move of every such write after the write has completed, at most four cycles after the
+table reports it done. A lookup reads its row six cycles before its hit reaches the bit store. A hit of a lookup that
+read the row before the write therefore arrives before the move, which carries it with the bits, or inside the guard.
+A hit of a lookup that read the row after the write arrives inside the guard or after it. This holds however long the
+write waits for its table port, so every hit of a moved entry is either applied to the entry's bits or dropped and
+counted.
 
 A hit that names a move-reserve stash entry after that entry's bits have been copied back into a bucket comes from a
 lookup that found the copy before the entry returned. It is applied to the slot that the entry went to (hit bit set

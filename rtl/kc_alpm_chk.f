@@ -11,6 +11,7 @@ rtl/chk/kc_em_bind.sv
 rtl/chk/kc_hitmem_bind.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_em_chk.sv
+rtl/chk/kc_upd_em_move_chk.sv
 rtl/chk/kc_upd_rehash_chk.sv
 rtl/chk/kc_upd_txn_chk.sv
 rtl/chk/kc_upd_bind.sv
@@ -38,7 +39,6 @@ rtl/chk/kc_acl_bind.sv
 rtl/chk/kc_acl_hit_chk.sv
 rtl/chk/kc_acl_win_chk.sv
 rtl/chk/kc_acl_ovf_win_chk.sv
-rtl/chk/kc_upd_em_move_chk.sv
 rtl/chk/kc_hit_bind.sv
 rtl/chk/kc_alpm_chk.sv
 rtl/chk/kc_alpm_bind.sv

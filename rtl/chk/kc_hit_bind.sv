@@ -10,17 +10,6 @@ bind kc_acl_hit kc_acl_hit_chk u_acl_hit_chk (
     .aclhit_host_rd_done   (aclhit_host_rd_done)
 );
 
-bind kc_upd_em kc_upd_em_move_chk u_upd_em_move_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .move_event          (move_event),
-    .move_head_q         (move_head_q),
-    .move_next_q         (move_next_q),
-    .move_pop            (move_pop),
-    .clr_defer_q         (clr_defer_q),
-    .upd_hitmem_clr_valid(upd_hitmem_clr_valid)
-);
-
 bind kc_acl_lkp kc_acl_win_chk u_acl_win_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),

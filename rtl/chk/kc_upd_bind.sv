@@ -150,6 +150,21 @@ bind kc_upd_em kc_upd_em_chk u_kc_upd_em_chk (
     .lane_wr_wait_q        (u_lanes.lane_wr_wait_q)
 );
 
+bind kc_upd_em kc_upd_em_move_chk u_upd_em_move_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .move_event          (move_event),
+    .move_head_q         (move_head_q),
+    .move_next_q         (move_next_q),
+    .move_pop            (move_pop),
+    .compact_pend_q      (compact_pend_q),
+    .compact_fire        (compact_fire),
+    .compact_write_done  (tmem_upd_em_mnt_wdone[compact_move_q.src.bank]),
+    .clr_defer_q         (clr_defer_q),
+    .upd_hitmem_clr_valid(upd_hitmem_clr_valid),
+    .em_ctrl_apply_done  (em_ctrl_apply_done)
+);
+
 bind kc_upd_rehash kc_upd_rehash_chk u_kc_upd_rehash_chk (
     .clk                  (clk),
     .rst_n                (rst_n),

@@ -67,6 +67,7 @@ module kc_upd_em
 );
 
   localparam int LANES = UPD_LANES;
+  localparam int LANE_IDX_W = UPD_LANE_IDX_W;
   localparam int STASH_OVERFLOW_N = STASH_N - STASH_MOVE_RESERVE;
 
   // sequencer
@@ -162,6 +163,12 @@ module kc_upd_em
   // hit and age bits that follow moved entries
   kc_upd_em_move_t                         seq_em_move_first;
   kc_upd_em_move_t                         seq_em_move_second;
+  kc_upd_em_move_t                         compact_move;
+  logic                [   LANE_IDX_W-1:0] compact_lane;
+  kc_upd_em_move_t                         compact_move_q;
+  logic                [   LANE_IDX_W-1:0] compact_lane_q;
+  logic                                    compact_pend_q;
+  logic                                    compact_fire;
   kc_upd_em_move_t                         apply_move;
   logic                                    move_event;
   kc_upd_em_move_t                         move_first;
@@ -335,28 +342,53 @@ module kc_upd_em
   assign upd_stash_idx   = seq_em_stash_we ? seq_em_stash_idx : apply_stash_idx;
   assign upd_stash_entry = seq_em_stash_we ? seq_em_stash_entry : apply_stash_entry;
 
-  // compaction of the applied row; its bits move before the new key's clear
+  // compaction of the applied row
   always_comb begin
-    apply_move = '0;
+    compact_move = '0;
+    compact_lane = '0;
     for (int l = UPD_LANES - 1; l >= 0; l--) begin
       if (plan_lanes_rows.move_to[l] != '0) begin
-        apply_move.valid                            = 1'b1;
-        apply_move.src                              = '0;
-        apply_move.src.valid                        = 1'b1;
-        apply_move.src.bank                         = lanes_all_bank[l];
-        apply_move.src.row                          = lanes_all_row[l];
-        apply_move.src.slot                         = plan_lanes_rows.move_from;
-        apply_move.dst                              = apply_move.src;
-        apply_move.guard                            = plan_lanes_rows.move_to[l];
-        apply_move.guard[plan_lanes_rows.move_from] = 1'b1;
+        compact_move.valid                            = 1'b1;
+        compact_move.src                              = '0;
+        compact_move.src.valid                        = 1'b1;
+        compact_move.src.bank                         = lanes_all_bank[l];
+        compact_move.src.row                          = lanes_all_row[l];
+        compact_move.src.slot                         = plan_lanes_rows.move_from;
+        compact_move.dst                              = compact_move.src;
+        compact_move.guard                            = plan_lanes_rows.move_to[l];
+        compact_move.guard[plan_lanes_rows.move_from] = 1'b1;
+        compact_lane                                  = LANE_IDX_W'(l);
         for (int s = EM_SLOTS - 1; s >= 0; s--) begin
           if (plan_lanes_rows.move_to[l][s]) begin
-            apply_move.dst.slot = EM_SLOT_IDX_W'(s);
+            compact_move.dst.slot = EM_SLOT_IDX_W'(s);
           end
         end
       end
     end
-    apply_move.valid = apply_move.valid && apply_start;
+  end
+
+  // the bits move when the row write is done, not when it is issued. The guard that hides late hits of the old
+  // row lasts a fixed time from the move, while the write can wait for its port for any time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compact_pend_q <= 1'b0;
+    end else if (apply_start || compact_fire) begin
+      compact_pend_q <= apply_start && compact_move.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apply_start) begin
+      compact_move_q <= compact_move;
+      compact_lane_q <= compact_lane;
+    end
+  end
+
+  assign compact_fire = compact_pend_q && lanes_seq_wr_done[compact_lane_q];
+
+  always_comb begin
+    apply_move       = compact_move_q;
+    apply_move.valid = compact_fire;
   end
 
   // move queue, at most two moves per event
@@ -383,15 +415,15 @@ module kc_upd_em
   // hit and age clear of the new location, after a compaction has moved its bits
   assign clr_want = apply_start && (plan_em_plan.stash_add || plan_em_plan.log_only ||
                                     plan_em_plan.add_bucket);
-  assign clr_fire = clr_defer_q && !move_head_q.valid && hitmem_upd_move_ready;
+  assign clr_fire = clr_defer_q && !compact_pend_q && !move_head_q.valid && hitmem_upd_move_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clr_valid_q <= 1'b0;
       clr_defer_q <= 1'b0;
     end else if (apply_start || clr_valid_q || clr_defer_q) begin
-      clr_valid_q <= (clr_want && !apply_move.valid) || clr_fire;
-      clr_defer_q <= (clr_want && apply_move.valid) || (clr_defer_q && !clr_fire);
+      clr_valid_q <= (clr_want && !compact_move.valid) || clr_fire;
+      clr_defer_q <= (clr_want && compact_move.valid) || (clr_defer_q && !clr_fire);
     end
   end
 
@@ -415,7 +447,7 @@ module kc_upd_em
   assign upd_hitmem_clr_wide = clr_wide_q;
 
   assign apply_done = (seq_all_state == EM_APPLY) && lanes_em_apply_idle && !apply_stash_hit_q &&
-      !apply_stash_add_q && !clr_defer_q;
+      !apply_stash_add_q && !compact_pend_q && !clr_defer_q;
   assign em_ctrl_apply_done = apply_done;
 
   assign em_plan_stash = '{

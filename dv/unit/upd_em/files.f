@@ -17,6 +17,7 @@ rtl/upd/kc_upd_ctrl.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_txn_chk.sv
 rtl/chk/kc_upd_em_chk.sv
+rtl/chk/kc_upd_em_move_chk.sv
 rtl/chk/kc_upd_rehash_chk.sv
 rtl/chk/kc_upd_bind.sv
 dv/unit/upd_em/kc_upd_em_tb_pkg.sv
