@@ -14,12 +14,15 @@ rtl/upd/kc_upd_cmd.sv
 rtl/upd/kc_upd_txn.sv
 rtl/upd/kc_upd_aged.sv
 rtl/upd/kc_upd_ctrl.sv
+rtl/em/kc_hitmem.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_txn_chk.sv
 rtl/chk/kc_upd_em_chk.sv
 rtl/chk/kc_upd_em_move_chk.sv
 rtl/chk/kc_upd_rehash_chk.sv
+rtl/chk/kc_hitmem_chk.sv
 rtl/chk/kc_upd_bind.sv
+rtl/chk/kc_hitmem_bind.sv
 dv/unit/upd_em/kc_upd_em_tb_pkg.sv
 dv/unit/upd_em/kc_upd_em_tb_mem.sv
 dv/unit/upd_em/kc_upd_em_tb_stash.sv

@@ -14,6 +14,10 @@ module kc_upd_em_tb;
   localparam int WATCHDOG_CYCLES = 50000;
   localparam int POOL_NARROW = 500;
   localparam int POOL_WIDE = 500;
+  localparam int HitBitsW = 3;
+  localparam int HitAddrW = EM_BANK_IDX_W + EM_ROW_W;
+  // a lookup reads its rows six cycles before its hit reaches the bit store
+  localparam int LookupToHit = 6;
 
   typedef struct {
     kc_em_hit_loc_t loc;
@@ -69,6 +73,25 @@ module kc_upd_em_tb;
   logic clr_valid;
   kc_em_hit_loc_t clr_loc;
   logic clr_wide;
+
+  // hit and age bits, lookups of one watched entry, and a write hold per bank
+  logic move_valid;
+  logic move_ready;
+  logic move_merge;
+  kc_em_hit_loc_t move_src;
+  kc_em_hit_loc_t move_dst;
+  logic move_wide;
+  logic [EM_SLOTS-1:0] move_guard;
+  kc_em_res_t lkp_res_s13;
+  logic lkp_wide_s13;
+  logic hit_drop;
+  logic hit_scan_req;
+  logic hit_scan_age;
+  logic [HitAddrW-1:0] hit_scan_addr;
+  logic hit_scan_gnt;
+  logic hit_scan_rvalid;
+  logic [EM_SLOTS*HitBitsW-1:0] hit_scan_rdata;
+  logic [EM_BANKS-1:0] write_hold;
 
   logic busy;
   logic rehash_paused;
@@ -147,6 +170,22 @@ module kc_upd_em_tb;
   kc_txn_row_t all_settle_row;
   logic all_txn_settle;
   logic all_txn_abort;
+
+  // watched entry of the compaction test
+  bit watch_on;
+  bit watch_armed;
+  bit watch_old_only;
+  logic [EM_BANK_IDX_W-1:0] watch_bank;
+  logic [EM_ROW_W-1:0] watch_row;
+  logic [EM_KEY_NARROW_W-1:0] watch_key;
+  int watch_from;
+  int watch_pipe[LookupToHit];
+  int unsigned watch_hits[$];
+  int unsigned watch_handovers[$];
+  int unsigned watch_writes[$];
+  int unsigned watch_clears[$];
+  int unsigned watch_drops;
+  int unsigned watch_misses;
 
   // test state
   tb_model model;
@@ -281,13 +320,13 @@ module kc_upd_em_tb;
       .upd_hitmem_clr_valid  (clr_valid),
       .upd_hitmem_clr_loc    (clr_loc),
       .upd_hitmem_clr_wide   (clr_wide),
-      .upd_hitmem_move_valid (),
-      .hitmem_upd_move_ready (1'b1),
-      .upd_hitmem_move_merge (),
-      .upd_hitmem_move_src   (),
-      .upd_hitmem_move_dst   (),
-      .upd_hitmem_move_wide  (),
-      .upd_hitmem_move_guard (),
+      .upd_hitmem_move_valid (move_valid),
+      .hitmem_upd_move_ready (move_ready),
+      .upd_hitmem_move_merge (move_merge),
+      .upd_hitmem_move_src   (move_src),
+      .upd_hitmem_move_dst   (move_dst),
+      .upd_hitmem_move_wide  (move_wide),
+      .upd_hitmem_move_guard (move_guard),
       .ctrl_scan_idle        (scan_idle),
       .scan_ctrl_aged_valid  (scan_valid),
       .scan_ctrl_aged_loc    (scan_loc),
@@ -339,6 +378,7 @@ module kc_upd_em_tb;
       .clk                   (clk),
       .rst_n                 (rst_n),
       .grant_percent         (grant_percent),
+      .write_hold            (write_hold),
       .upd_tmem_em_mnt_req   (mnt_req),
       .upd_tmem_em_mnt_write (mnt_write),
       .upd_tmem_em_mnt_row   (mnt_row),
@@ -349,6 +389,31 @@ module kc_upd_em_tb;
       .tmem_upd_em_mnt_rdata (mnt_rdata),
       .tmem_upd_em_mnt_rerr  (mnt_rerr),
       .tmem_upd_em_mnt_wdone (mnt_wdone)
+  );
+
+  kc_hitmem u_hitmem (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .em_res_s13           (lkp_res_s13),
+      .em_hitmem_wide_s13   (lkp_wide_s13),
+      .upd_hitmem_clr_valid (clr_valid),
+      .upd_hitmem_clr_loc   (clr_loc),
+      .upd_hitmem_clr_wide  (clr_wide),
+      .upd_hitmem_move_valid(move_valid),
+      .hitmem_upd_move_ready(move_ready),
+      .upd_hitmem_move_merge(move_merge),
+      .upd_hitmem_move_src  (move_src),
+      .upd_hitmem_move_dst  (move_dst),
+      .upd_hitmem_move_wide (move_wide),
+      .upd_hitmem_move_guard(move_guard),
+      .hitmem_host_hit_drop (hit_drop),
+      .scan_hitmem_req      (hit_scan_req),
+      .scan_hitmem_stash    (1'b0),
+      .scan_hitmem_age      (hit_scan_age),
+      .scan_hitmem_addr     (hit_scan_addr),
+      .hitmem_scan_gnt      (hit_scan_gnt),
+      .hitmem_scan_rvalid   (hit_scan_rvalid),
+      .hitmem_scan_rdata    (hit_scan_rdata)
   );
 
   kc_upd_em_tb_engine #(
@@ -1260,6 +1325,44 @@ module kc_upd_em_tb;
     end
   end
 
+  // lookups of the watched entry, read from the table memory and presented to the bit store six cycles later.
+  // Inputs are driven and events sampled at the falling edge, where every value of the cycle has settled.
+  always @(negedge clk) begin
+    int found;
+    lkp_res_s13  = '0;
+    lkp_wide_s13 = 1'b0;
+    if (watch_pipe[LookupToHit-1] >= 0) begin
+      lkp_res_s13.hit       = 1'b1;
+      lkp_res_s13.loc.valid = 1'b1;
+      lkp_res_s13.loc.bank  = watch_bank;
+      lkp_res_s13.loc.row   = watch_row;
+      lkp_res_s13.loc.slot  = EM_SLOT_IDX_W'(watch_pipe[LookupToHit-1]);
+      watch_hits.push_back(cycle);
+    end
+    for (int p = LookupToHit - 1; p > 0; p--) watch_pipe[p] = watch_pipe[p-1];
+    watch_pipe[0] = -1;
+    if (watch_on) begin
+      found = -1;
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        kc_em_slot_t x;
+        x = u_mem.slots[watch_bank][watch_row][s];
+        if ((x.state == ST_VALID) && !x.wide && (x.key == watch_key)) found = s;
+      end
+      if (found < 0) watch_misses++;
+      else if (watch_old_only && (found != watch_from)) watch_on = 1'b0;
+      else watch_pipe[0] = found;
+    end
+    if (watch_armed) begin
+      if (hit_drop) watch_drops++;
+      if (clr_valid) watch_clears.push_back(cycle);
+      if (mnt_wdone[watch_bank]) watch_writes.push_back(cycle);
+      if (move_valid && move_ready && (move_guard != '0) &&
+          ({move_src.bank, move_src.row} == {watch_bank, watch_row})) begin
+        watch_handovers.push_back(cycle);
+      end
+    end
+  end
+
   // stimulus helpers
   function automatic logic [15:0] next_cookie();
     cookie++;
@@ -1900,6 +2003,182 @@ module kc_upd_em_tb;
     end
     set_bound(CUCKOO_BOUND_MAX);
     full_check("after bound reached");
+  endtask
+
+  // one step of the bit store's scan port on a row: a read, or an aging step that returns the aged bits
+  task automatic hit_scan(logic [EM_BANK_IDX_W-1:0] b, logic [EM_ROW_W-1:0] r, bit age,
+                          output logic [EM_SLOTS*HitBitsW-1:0] bits);
+    int waited;
+    @(negedge clk);
+    hit_scan_req  = 1'b1;
+    hit_scan_age  = age;
+    hit_scan_addr = {b, r};
+    @(negedge clk);
+    hit_scan_req = 1'b0;
+    hit_scan_age = 1'b0;
+    waited = 0;
+    while (!hit_scan_rvalid && (waited < 4)) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(hit_scan_rvalid === 1'b1, "hit-bit scan step answered");
+    bits = hit_scan_rdata;
+  endtask
+
+  function automatic string hit_row_text(logic [EM_SLOTS*HitBitsW-1:0] bits);
+    string text;
+    text = "";
+    for (int s = EM_SLOTS - 1; s >= 0; s--)
+    text = {text, $sformatf(" %03b", bits[s*HitBitsW+:HitBitsW])};
+    return text;
+  endfunction
+
+  // a wide insert compacts a row whose write waits at the table port for longer than a lookup takes, while
+  // lookups keep hitting the entry that the compaction moves. Every hit of that entry ends in the entry's own bits
+  // or is dropped and counted, and the bits of the new key stay clear.
+  task automatic compact_hold_case(int hold, bit old_only, bit layout);
+    logic [EM_KEY_WIDE_W-1:0] key;
+    logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+    logic [EM_ROW_W-1:0] row[EM_CAND];
+    logic [EM_BANK_IDX_W-1:0] b;
+    logic [EM_ROW_W-1:0] r;
+    logic [EM_SLOTS*HitBitsW-1:0] bits;
+    logic [EM_SLOTS*HitBitsW-1:0] want;
+    kc_em_slot_t moved;
+    tb_expect e;
+    int lane;
+    int kept;
+    int to;
+    int request;
+    int waited;
+    int applied;
+    int dropped;
+    int handover;
+    bit found;
+
+    // a wide key with one candidate row free for a compaction and three full ones
+    wait_idle();
+    found = 1'b0;
+    for (int tries = 0; (tries < 1000) && !found; tries++) begin
+      key  = fresh_key(1'b1);
+      lane = int'(stim_rng.below(EM_CAND));
+      model.cands(key, 1'b1, bank, row);
+      found = 1'b1;
+      for (int s = 0; s < EM_SLOTS; s++) found = found && model.is_free(bank[lane], row[lane], s);
+    end
+    check(found, "compaction under a held write: an empty candidate row");
+    if (!found) return;
+    b = bank[lane];
+    r = row[lane];
+    for (int c = 0; c < EM_CAND; c++) if (c != lane) fill_row_mixed(bank[c], row[c]);
+    kept = layout ? 1 : 0;
+    watch_from = layout ? 3 : 2;
+    to = layout ? 0 : 1;
+    moved = gen_filler(b);
+    bd_slot(b, r, kept, gen_filler(b));
+    bd_slot(b, r, watch_from, moved);
+
+    // four aging steps leave every slot of the row at age 3 with no hit, whatever it held
+    for (int n = 0; n < 4; n++) hit_scan(b, r, 1'b1, bits);
+    hit_scan(b, r, 1'b0, bits);
+    check(bits == {EM_SLOTS{3'b110}}, $sformatf("aged row bits%s", hit_row_text(bits)));
+
+    // the watched lookups start once the row write waits at the port
+    watch_bank = b;
+    watch_row = r;
+    watch_key = moved.key;
+    watch_old_only = old_only;
+    watch_hits.delete();
+    watch_handovers.delete();
+    watch_writes.delete();
+    watch_clears.delete();
+    watch_drops = 0;
+    watch_misses = 0;
+    watch_armed = 1'b1;
+    write_hold[b] = 1'b1;
+    e = issue(em_cmd(OP_EM_INSERT, 1'b1, key, random_value()));
+    waited = 0;
+    while (!(mnt_req[b] && mnt_write[b]) && (waited < WATCHDOG_CYCLES)) begin
+      @(posedge clk);
+      waited++;
+    end
+    request  = int'(cycle);
+    watch_on = 1'b1;
+    wait_cycles(hold);
+    write_hold[b] = 1'b0;
+    waited = 0;
+    while ((watch_writes.size() == 0) && (waited < WATCHDOG_CYCLES)) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_idle();
+    if (!old_only) wait_cycles(60);
+    watch_on = 1'b0;
+    wait_cycles(LookupToHit + LOOKUP_LATENCY + 8);
+    watch_armed = 1'b0;
+    check(e.compact && (e.code == RC_OK) && e.commit, "compaction under a held write: insert done");
+    // the second write of the row is the commit's settle
+    check((watch_writes.size() > 0) && (int'(watch_writes[0]) > request + LOOKUP_LATENCY),
+          $sformatf(
+          "row write held past the lookup latency: request cycle %0d, %0d writes",
+          request,
+          watch_writes.size()
+          ));
+    check(
+        (watch_handovers.size() == 1) && (watch_writes.size() > 0) &&
+              (watch_handovers[0] > watch_writes[0]) &&
+              ((watch_writes.size() < 2) || (watch_handovers[0] < watch_writes[1])),
+        $sformatf(
+        "compaction bits move after the row write is done: %0d moves, first %0d, write %0d",
+        watch_handovers.size(),
+        (watch_handovers.size() > 0) ? watch_handovers[0] : 0,
+        (watch_writes.size() > 0) ? watch_writes[0] : 0
+        ));
+    check(watch_misses == 0, "watched entry found by every lookup");
+
+    // hits inside the guard after the move or beside an engine clear are dropped, and the rest belong to the entry
+    handover = (watch_handovers.size() > 0) ? int'(watch_handovers[0]) : -LOOKUP_LATENCY - 1;
+    applied  = 0;
+    dropped  = 0;
+    foreach (watch_hits[h]) begin
+      bit drop;
+      drop = (int'(watch_hits[h]) > handover) && (int'(watch_hits[h]) <= handover + LOOKUP_LATENCY);
+      foreach (watch_clears[c]) drop = drop || (watch_clears[c] == watch_hits[h]);
+      if (drop) dropped++;
+      else applied++;
+    end
+    check((applied > 0) && (dropped > 0), $sformatf(
+          "watched hits both applied (%0d) and dropped (%0d)", applied, dropped));
+    check(watch_drops == dropped, $sformatf(
+          "%0d hit updates dropped, expected %0d", watch_drops, dropped));
+
+    // the kept filler was never hit, the moved entry was, and the new key's pair is clear
+    want = '0;
+    want[kept*HitBitsW+:HitBitsW] = 3'b110;
+    want[to*HitBitsW+:HitBitsW] = (applied > 0) ? 3'b001 : 3'b110;
+    hit_scan(b, r, 1'b0, bits);
+    $display(
+        "compaction under a held write: hold %0d, %s, write %0d cycles after its request, move %0d cycles after the write, hits applied %0d, dropped %0d, bits%s",
+        hold, old_only ? "old row only" : "both rows",
+        (watch_writes.size() > 0) ? int'(watch_writes[0]) - request : -1,
+        ((watch_handovers.size() > 0) && (watch_writes.size() > 0)) ? int'(watch_handovers[0]) - int'(watch_writes[0]) : -1,
+        applied, dropped, hit_row_text(bits));
+    check(bits == want, $sformatf(
+          "hit and age bits after a compaction under a held write (hold %0d, %s):%s, expected%s",
+          hold,
+          old_only ? "old row only" : "both rows",
+          hit_row_text(
+              bits
+          ),
+          hit_row_text(
+              want
+          )
+          ));
+  endtask
+
+  task automatic phase_compact_hold();
+    for (int n = 0; n < 4; n++) compact_hold_case((n < 2) ? 30 : 80, n[0], n[1]);
+    full_check("after compactions under held writes");
   endtask
 
   // random keys until the first failed insert, then the load factor
@@ -3079,6 +3358,15 @@ module kc_upd_em_tb;
     ready_percent = 60;
     space_zero_percent = 20;
     grant_percent = 70;
+    write_hold = '0;
+    watch_on = 1'b0;
+    watch_armed = 1'b0;
+    watch_pipe = '{default: -1};
+    lkp_res_s13 = '0;
+    lkp_wide_s13 = 1'b0;
+    hit_scan_req = 1'b0;
+    hit_scan_age = 1'b0;
+    hit_scan_addr = '0;
     rst_n = 1'b0;
     init_done = 1'b0;
     lpm_on = 1'b0;
@@ -3158,6 +3446,7 @@ module kc_upd_em_tb;
     phase_full();
     set_bound(CUCKOO_BOUND_MAX);
     phase_chain();
+    phase_compact_hold();
     phase_poison();
     phase_poison_in_flight();
     phase_rehash();

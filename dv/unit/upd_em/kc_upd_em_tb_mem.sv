@@ -7,6 +7,7 @@ module kc_upd_em_tb_mem
     input logic clk,
     input logic rst_n,
     input int unsigned grant_percent,
+    input logic [EM_BANKS-1:0] write_hold,
 
     input  logic                      upd_tmem_em_mnt_req   [EM_BANKS],
     input  logic                      upd_tmem_em_mnt_write [EM_BANKS],
@@ -91,12 +92,12 @@ module kc_upd_em_tb_mem
         end
         pipe_valid[b][0] = 1'b0;
 
-        // write phase of a read-modify-write needs the port again
+        // write phase of a read-modify-write needs the port again, and a held bank never gets it
         wdone = 1'b0;
         if (wr_busy[b]) begin
           if (wr_timer[b] > 0) begin
             wr_timer[b]--;
-          end else if (rng.chance(grant_percent)) begin
+          end else if (!write_hold[b] && rng.chance(grant_percent)) begin
             for (int s = 0; s < EM_SLOTS; s++) begin
               if (wr_mask[b][s]) begin
                 slots[b][wr_row[b]][s]  = wr_data[b][s];
