@@ -38,6 +38,8 @@ rtl/upd/kc_upd_em_seq.sv
 rtl/upd/kc_upd_em_plan.sv
 rtl/upd/kc_upd_em_lanes.sv
 rtl/upd/kc_upd_em.sv
+rtl/upd/kc_upd_rehash_fit.sv
+rtl/upd/kc_upd_rehash_bits.sv
 rtl/upd/kc_upd_rehash.sv
 rtl/upd/kc_upd_cmd.sv
 rtl/upd/kc_upd_txn.sv

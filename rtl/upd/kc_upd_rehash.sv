@@ -51,7 +51,6 @@ module kc_upd_rehash
   localparam int ENTRY_N = BANKS * EM_SLOTS;
   localparam int ENTRY_IDX_W = $clog2(ENTRY_N);
   localparam int ENTRY_CNT_W = $clog2(ENTRY_N + 1);
-  localparam int SLOT_CNT_W = $clog2(EM_SLOTS + 1);
   localparam int DRAIN_W = $clog2(LOOKUP_LATENCY + 1);
   localparam int INFO_W = 16;
   localparam int DST_N = 2;
@@ -156,21 +155,11 @@ module kc_upd_rehash
   logic                                               row_start;
   logic                                               row_advance;
   logic                                               row_fail;
-  logic                                               clr_valid_q;
-  kc_em_hit_loc_t                                     clr_loc_q;
-  logic                                               clr_wide_q;
 
-  // hit and age bits: copied with the entry, merged again when the old slots are emptied
-  logic             [  ENTRY_IDX_W-1:0]               copy_src_q       [ENTRY_N];
-  logic             [      ENTRY_N-1:0]               copy_wide_q;
-  logic                                               move_valid_q;
-  logic                                               move_merge_q;
-  kc_em_hit_loc_t                                     move_src_q;
-  kc_em_hit_loc_t                                     move_dst_q;
-  logic                                               move_wide_q;
-  logic             [  ENTRY_CNT_W-1:0]               merge_idx_q;
-  logic                                               merge_issue;
+  // hit and age bits of the copies
+  logic             [  ENTRY_IDX_W-1:0]               merge_idx;
   logic                                               merges_done;
+  logic                                               move_valid;
 
   assign gen_old = way_q ? gen_b_q : gen_a_q;
   assign row_start = (state_q == RH_IDLE) && active_q && !paused_q && !notice_q && !ctrl_rehash_hold;
@@ -225,62 +214,20 @@ module kc_upd_rehash
   assign pick_slot = pick_idx[EM_SLOT_IDX_W-1:0];
   assign bucket = em_bucket(mix_q);
 
-  // placement in the two buckets of the way at the new row, without compaction
-  always_comb begin
-    logic [SLOT_CNT_W-1:0] best_free;
-    fit_valid = 1'b0;
-    fit_bank  = '0;
-    fit_mask  = '0;
-    best_free = '0;
-    for (int l = 0; l < DST_N; l++) begin
-      logic [  EM_SLOTS-1:0] free;
-      logic [SLOT_CNT_W-1:0] count;
-      logic [  EM_SLOTS-1:0] first;
-      logic [  EM_SLOTS-1:0] pairs;
-      count = '0;
-      for (int s = 0; s < EM_SLOTS; s++) begin
-        free[s] = !dst_err_q[dst_bank_q[l]][s] && (dst_buf_q[dst_bank_q[l]][s].state == ST_EMPTY);
-        count   = count + SLOT_CNT_W'(free[s]);
-      end
-      for (int s = 0; s < EM_SLOTS; s += 2) begin
-        pairs[s]   = free[s] && free[s+1];
-        pairs[s+1] = free[s] && free[s+1];
-      end
-      first = '0;
-      for (int s = EM_SLOTS - 1; s >= 0; s--) begin
-        if (ent_wide_q ? pairs[s] : free[s]) begin
-          first = '0;
-          if (ent_wide_q) begin
-            first[s&~1] = 1'b1;
-            first[s|1]  = 1'b1;
-          end else begin
-            first[s] = 1'b1;
-          end
-        end
-      end
-      if ((|first) && (!fit_valid || (count > best_free))) begin
-        fit_valid = 1'b1;
-        fit_bank  = dst_bank_q[l];
-        fit_mask  = first;
-        best_free = count;
-      end
-    end
-  end
-
-  // new-generation copy
-  always_comb begin
-    for (int s = 0; s < EM_SLOTS; s++) begin
-      fit_data[s] = '0;
-      fit_data[s].state = ST_VALID;
-      fit_data[s].gen = !gen_old;
-      fit_data[s].wide = ent_wide_q;
-      fit_data[s].upper = ent_wide_q && s[0];
-      fit_data[s].is_static = ent_static_q;
-      fit_data[s].result = ent_result_q;
-      fit_data[s].key       = (ent_wide_q && !s[0]) ? ent_key_q[EM_KEY_WIDE_W-1:EM_KEY_NARROW_W] :
-          ent_key_q[EM_KEY_NARROW_W-1:0];
-    end
-  end
+  kc_upd_rehash_fit u_fit (
+      .rehash_fit_rows   (dst_buf_q),
+      .rehash_fit_err    (dst_err_q),
+      .rehash_fit_banks  (dst_bank_q),
+      .rehash_fit_wide   (ent_wide_q),
+      .rehash_fit_static (ent_static_q),
+      .rehash_fit_result (ent_result_q),
+      .rehash_fit_key    (ent_key_q),
+      .rehash_fit_gen_old(gen_old),
+      .fit_rehash_valid  (fit_valid),
+      .fit_rehash_bank   (fit_bank),
+      .fit_rehash_mask   (fit_mask),
+      .fit_rehash_data   (fit_data)
+  );
 
   // state
   always_comb begin
@@ -302,7 +249,7 @@ module kc_upd_rehash
         else if (copy_count_q != '0) state_d = RH_UNDO_ISSUE;
         else state_d = RH_IDLE;
       end
-      RH_COPY: if (port_all_done && !move_valid_q) state_d = RH_PICK;
+      RH_COPY: if (port_all_done && !move_valid) state_d = RH_PICK;
       RH_UNDO_ISSUE: state_d = RH_UNDO;
       RH_UNDO: begin
         if (port_all_done) state_d = (undo_idx_q == copy_count_q) ? RH_IDLE : RH_UNDO_ISSUE;
@@ -560,108 +507,37 @@ module kc_upd_rehash
     end
   end
 
-  // hit and age bits of a new copy start cleared
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clr_valid_q <= 1'b0;
-      clr_loc_q   <= '0;
-      clr_wide_q  <= 1'b0;
-    end else if (((state_q == RH_FIT) && fit_valid) || clr_valid_q) begin
-      clr_valid_q <= (state_q == RH_FIT) && fit_valid;
-      clr_loc_q <= '{
-          valid: 1'b1,
-          stash: 1'b0,
-          bank: {way_q, fit_bank},
-          row: bucket.row,
-          slot: fit_mask[0] ? 2'd0 : fit_mask[1] ? 2'd1 : fit_mask[2] ? 2'd2 : 2'd3,
-          stash_idx: '0
-      };
-      clr_wide_q <= ent_wide_q;
-    end
-  end
-
-  function automatic kc_em_hit_loc_t first_slot_loc(input logic [EM_BANK_IDX_W-1:0] bank,
-                                                    input logic [EM_ROW_W-1:0] row,
-                                                    input logic [EM_SLOTS-1:0] mask);
-    kc_em_hit_loc_t loc;
-    loc       = '0;
-    loc.valid = 1'b1;
-    loc.bank  = bank;
-    loc.row   = row;
-    for (int s = EM_SLOTS - 1; s >= 0; s--) begin
-      if (mask[s]) begin
-        loc.slot = EM_SLOT_IDX_W'(s);
-      end
-    end
-    return loc;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if ((state_q == RH_FIT) && fit_valid) begin
-      copy_src_q[ENTRY_IDX_W'(copy_count_q)]  <= ent_idx_q;
-      copy_wide_q[ENTRY_IDX_W'(copy_count_q)] <= ent_wide_q;
-    end
-  end
-
-  // one move at a time: the copy's bits when it is written, then a merge per copy after the drain
-  assign merges_done = (merge_idx_q == copy_count_q);
-  assign merge_issue = (state_q == RH_CLEAR) && !merges_done && !move_valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      move_valid_q <= 1'b0;
-      merge_idx_q  <= '0;
-    end else begin
-      if (((state_q == RH_FIT) && fit_valid) || merge_issue) begin
-        move_valid_q <= 1'b1;
-      end else if (hitmem_rehash_move_ready) begin
-        move_valid_q <= 1'b0;
-      end
-      if (row_start) begin
-        merge_idx_q <= '0;
-      end else if (merge_issue) begin
-        merge_idx_q <= merge_idx_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((state_q == RH_FIT) && fit_valid) begin
-      move_merge_q <= 1'b0;
-      move_src_q <= first_slot_loc(
-          {
-            way_q, ent_idx_q[ENTRY_IDX_W-1:EM_SLOT_IDX_W]
-          },
-          src_row_q,
-          EM_SLOTS'(1) << ent_idx_q[EM_SLOT_IDX_W-1:0]
-      );
-      move_dst_q <= first_slot_loc({way_q, fit_bank}, bucket.row, fit_mask);
-      move_wide_q <= ent_wide_q;
-    end else if (merge_issue) begin
-      move_merge_q <= 1'b1;
-      move_src_q <= first_slot_loc(
-          {
-            way_q, copy_src_q[ENTRY_IDX_W'(merge_idx_q)][ENTRY_IDX_W-1:EM_SLOT_IDX_W]
-          },
-          src_row_q,
-          EM_SLOTS'(1) << copy_src_q[ENTRY_IDX_W'(merge_idx_q)][EM_SLOT_IDX_W-1:0]
-      );
-      move_dst_q <= first_slot_loc(
-          {
-            way_q, copies_q[ENTRY_IDX_W'(merge_idx_q)].bank
-          },
-          copies_q[ENTRY_IDX_W'(merge_idx_q)].row,
-          copies_q[ENTRY_IDX_W'(merge_idx_q)].mask
-      );
-      move_wide_q <= copy_wide_q[ENTRY_IDX_W'(merge_idx_q)];
-    end
-  end
-
-  assign rehash_hitmem_move_valid = move_valid_q;
-  assign rehash_hitmem_move_merge = move_merge_q;
-  assign rehash_hitmem_move_src   = move_src_q;
-  assign rehash_hitmem_move_dst   = move_dst_q;
-  assign rehash_hitmem_move_wide  = move_wide_q;
+  // hit and age bits: copied with the entry, merged again when the old slots are emptied
+  kc_upd_rehash_bits u_bits (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .rehash_bits_row_start   (row_start),
+      .rehash_bits_fit         ((state_q == RH_FIT) && fit_valid),
+      .rehash_bits_clear       (state_q == RH_CLEAR),
+      .rehash_bits_way         (way_q),
+      .rehash_bits_fit_bank    (fit_bank),
+      .rehash_bits_fit_row     (bucket.row),
+      .rehash_bits_fit_mask    (fit_mask),
+      .rehash_bits_wide        (ent_wide_q),
+      .rehash_bits_idx         (ent_idx_q),
+      .rehash_bits_src_row     (src_row_q),
+      .rehash_bits_copy_count  (copy_count_q),
+      .bits_rehash_merge_idx   (merge_idx),
+      .rehash_bits_merge_bank  (copies_q[merge_idx].bank),
+      .rehash_bits_merge_row   (copies_q[merge_idx].row),
+      .rehash_bits_merge_mask  (copies_q[merge_idx].mask),
+      .bits_rehash_merges_done (merges_done),
+      .bits_rehash_move_busy   (move_valid),
+      .rehash_hitmem_clr_valid (rehash_hitmem_clr_valid),
+      .rehash_hitmem_clr_loc   (rehash_hitmem_clr_loc),
+      .rehash_hitmem_clr_wide  (rehash_hitmem_clr_wide),
+      .rehash_hitmem_move_valid(rehash_hitmem_move_valid),
+      .hitmem_rehash_move_ready(hitmem_rehash_move_ready),
+      .rehash_hitmem_move_merge(rehash_hitmem_move_merge),
+      .rehash_hitmem_move_src  (rehash_hitmem_move_src),
+      .rehash_hitmem_move_dst  (rehash_hitmem_move_dst),
+      .rehash_hitmem_move_wide (rehash_hitmem_move_wide)
+  );
 
   // maintenance ports of the way
   always_comb begin
@@ -693,8 +569,5 @@ module kc_upd_rehash
   assign rehash_all_cursor       = cursor_q;
   assign rehash_all_gen_a        = gen_a_q;
   assign rehash_all_gen_b        = gen_b_q;
-  assign rehash_hitmem_clr_valid = clr_valid_q;
-  assign rehash_hitmem_clr_loc   = clr_loc_q;
-  assign rehash_hitmem_clr_wide  = clr_wide_q;
 
 endmodule
