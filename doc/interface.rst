@@ -2333,10 +2333,10 @@ starts again at bank 0 row 0 and ``AGING_STATUS.passes`` increments. In a step e
 * a slot whose hit bit is set gets hit bit 0 and age 0,
 * any other slot gets its age incremented, and an age of 3 stays 3.
 
-A step starts at least ``AGING_INTERVAL`` cycles after the start of the previous one, and only while no transaction is
-open and no command, notice, settle or rehash row is in progress. Hit-bit updates of lookups and of the update engine
-go first, so a step waits for a cycle without one. A lookup stream that hits in every cycle therefore holds the scan,
-and a held scan ages nothing.
+A step starts at least ``AGING_INTERVAL`` cycles after the start of the previous one, and only in a turn that the
+update controller gives it between commands and rehash rows (see `Share of the scan`_). Hit-bit updates of lookups
+and of the update engine go first, so a step waits for a cycle without one. A lookup stream that hits in every cycle
+therefore holds the scan, and a held scan ages nothing.
 
 An entry whose age reaches ``AGING_CTRL.limit`` (1 to 3) in a step is removed when it is valid and not static. The
 entry is deleted as an ``EM_DELETE`` in a transaction of its own, with its own commit, before any later command starts,
@@ -2344,14 +2344,59 @@ and the block sends an ``AGED`` receipt that carries the key. A 144-bit entry is
 entry that lookups do not hit is removed in the *L*-th step of its row after it was placed, or in the (*L* + 1)-th step
 after its last hit. A limit of 1 can therefore remove an entry in the first step of its row after the insert.
 
-A command that starts between the step of a row and the removal of its aged entries postpones those removals to the
-next pass, because their age stays at or above the limit. A lookup hit that arrives after the step of its row does not
-save an entry that the step found aged. A delete that fails, for example on an uncorrectable word in one of the key's
+The entries that a step finds aged are removed in the turn of the step, before any command or rehash row starts. A step
+that gives its turn back as its read is granted offers nothing, and its aged entries are removed in the next pass,
+because their age stays at or above the limit. A lookup hit that arrives after the step of its row does not save an
+entry that the step found aged. A delete that fails, for example on an uncorrectable word in one of the key's
 buckets, changes nothing and sends no receipt.
 
 Which entries are removed depends on when the steps run, so a model cannot predict the ``AGED`` receipts. It can check
 that each one names a valid, non-static key of the table at the previous epoch, that its epoch is one above that
 epoch, and that the key is absent from the table of the new epoch.
+
+Share of the scan
+"""""""""""""""""
+
+The update controller runs commands, rehash rows and scan steps one at a time. A step is due once ``AGING_INTERVAL``
+cycles have passed since the start of the previous step. The controller gives a due step a turn at a boundary, that is
+a cycle in which no transaction is open and no command, notice, rehash row, settle or aged removal is in progress. The
+step gets the turn at the first boundary after a command or a rehash row has started since its previous turn, and at
+any boundary at which no command header and no rehash row is waiting.
+
+Once a due step is owed a turn, no command header is accepted and no rehash row starts until the turn ends. While a
+transaction is open this hold does not apply, and the step waits for the transaction to close. During the turn the
+step reads and ages its row, and the controller removes the entries that the step found aged, one offer after the
+other. The turn ends when the last offer has been taken, or when the read data returns if there is no offer. With a
+steady stream of commands, and with a rehash running, steps and commands therefore alternate, and between two steps
+at most one command runs together with the rehash row that it waits for.
+
+The time between two increments of ``AGING_STATUS.passes`` is at most
+
+   *T* = 8,256 × (``AGING_INTERVAL`` + *W* + 8) + *A* + *H* cycles,
+
+where 8,256 is the number of steps in a pass and the terms are those of the following table. Cycles in which a
+transaction is open are not counted in *T*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Term
+     - Meaning
+   * - *W*
+     - The longest command of the pass, from the cycle in which the controller accepts its header to the cycle in
+       which the last beat of its receipt leaves. If a rehash runs during the pass, the longest rehash row is added,
+       from the start of the row to its boundary, including the notice that the row raises.
+   * - *A*
+     - For every offer taken in the pass, 4 cycles plus the cycles from the one in which the offer is taken to the one
+       in which the controller is idle again.
+   * - *H*
+     - The cycles in which a step that holds its turn waits for the bit store, because a lookup hit or a window read
+       goes first.
+
+A step whose turn has lasted 16 cycles without the bit store taking its read gives the turn back, so that lookups
+that hit in every cycle cannot hold commands. Each such turn delays the next command by up to 20 cycles, and the step
+takes its next turn after that command. A pass in which a turn is given back is not bound by *T*.
 
 Receipts of the aging scan
 """"""""""""""""""""""""""
@@ -2393,14 +2438,12 @@ The controller accepts offers only while it is idle. It is idle while all of the
 * no transaction is open,
 * no command is being received, is running or waits for its receipt,
 * no rehash row, commit drain, settle or abort walk is in progress and no rehash notice waits,
-* the rehash is either inactive or paused,
+* the scan holds its turn (see `Share of the scan`_),
 * the initialization sweep has ended.
 
 The idle indication to the scan is registered. It rises in the cycle after these conditions are first met, and
-it falls in the cycle after the controller takes a command header or an offer. An offer that is present while the
-controller is idle is taken in that cycle, so it goes ahead of a command waiting in the command stream and of
-the next rehash row. A command header is not accepted in a cycle in which an offer is present and the controller
-is idle.
+it falls in the cycle after the controller takes an offer or the turn ends. An offer that is present while the
+controller is idle is taken in that cycle. No command header is accepted and no rehash row starts during a turn.
 
 Removal
 """""""
@@ -2437,9 +2480,8 @@ counts as an ``EM_DELETE`` answered ``OK``, so its commit resumes the rehash.
 While the controller removes an entry, ``STATUS.busy`` is set and no command, rehash row or audit starts. The
 command stream is held back, and commands that arrive meanwhile are taken after the notice has been sent.
 
-While a rehash is active and not paused, the controller starts the next rehash row at every row boundary and is
-never idle in between. The aging scan therefore makes no step until the rehash ends or pauses. A continuous
-stream of commands holds the scan in the same way.
+While a rehash is active and not paused, the controller starts the next rehash row at every row boundary that is not
+given to the scan, so a step is taken between two rehash rows when it is owed a turn.
 
 Rules for parts not yet built
 -----------------------------
@@ -2484,8 +2526,9 @@ Where requests meet
      - The hit goes first and the step waits. A hit in any later cycle is applied after the step, so it is never
        lost.
    * - A command and the aging scan
-     - A step starts only while no command or transaction is in progress. A command that starts after a step and
-       before the removal of that row's aged entries postpones those removals to the next pass.
+     - A step starts only in a turn, while no command or transaction is in progress. A due step takes its turn after
+       at most one command and the rehash row that the command waits for, as stated in `Share of the scan`_. No
+       command starts between a step and the removal of the row's aged entries.
    * - A command, an aged entry and an audit
      - Each waits for the one in progress. An offered aged entry goes ahead of a waiting command and the next rehash
        row. While an audit runs, no command, rehash row or aged delete starts.
@@ -2494,8 +2537,8 @@ Where requests meet
    * - A seed write and a command in progress or an open transaction
      - The write is ignored.
    * - A command and a rehash row in progress
-     - The command starts when the row is finished. The rehash starts no row while a command is in progress or a
-       transaction is open.
+     - The command starts when the row is finished. The rehash starts no row while a command is in progress, a
+       transaction is open or the aging scan holds or is owed a turn.
    * - A read and a write on AXI4-Lite in the same cycle
      - Both are served. A read of the register being written returns either the old or the new value.
    * - A lookup stream and the update engine's table accesses

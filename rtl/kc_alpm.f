@@ -44,6 +44,10 @@ rtl/upd/kc_upd_rehash.sv
 rtl/upd/kc_upd_cmd.sv
 rtl/upd/kc_upd_txn.sv
 rtl/upd/kc_upd_aged.sv
+rtl/upd/kc_upd_ctrl_turn.sv
+rtl/upd/kc_upd_ctrl_disp.sv
+rtl/upd/kc_upd_ctrl_rcpt.sv
+rtl/upd/kc_upd_ctrl_em.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/upd/kc_upd_lpm_port.sv
 rtl/upd/kc_upd_lpm_alloc.sv

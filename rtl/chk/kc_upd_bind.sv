@@ -61,11 +61,11 @@ bind kc_upd_ctrl kc_upd_ctrl_chk #(
     .rehash_idle(rehash_idle),
     .rehash_notice(rehash_notice),
     .ctrl_aged(aged_q),
-    .rehash_done(rehash_done),
+    .rehash_done(u_em.rehash_done),
     .txn_changed(txn_ctrl_changed),
     .txn_failed(txn_ctrl_failed),
-    .result_change(result_change_q),
-    .ctrl_em_start(em_start_q),
+    .result_change(result_change),
+    .ctrl_em_start(em_start),
     .em_ctrl_log_valid(em_ctrl_log_valid),
     .em_ctrl_settle_idle(em_ctrl_settle_idle),
     .log_count(u_txn.log_count_q)
@@ -175,4 +175,18 @@ bind kc_upd_rehash kc_upd_rehash_chk u_kc_upd_rehash_chk (
     .state_copy           (state_q == RH_COPY),
     .state_drain          (state_q == RH_DRAIN),
     .state_clear          (state_q == RH_CLEAR)
+);
+
+bind kc_upd_ctrl_turn kc_upd_turn_chk u_kc_upd_turn_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctrl_turn_open(ctrl_turn_open),
+    .scan_ctrl_due (scan_ctrl_due),
+    .scan_ctrl_busy(scan_ctrl_busy),
+    .turn_ctrl_hold(turn_ctrl_hold),
+    .ctrl_scan_idle(ctrl_scan_idle),
+    .turn_q        (turn_q),
+    .turn_end      (turn_end),
+    .turn_expired  (turn_expired),
+    .share_q       (share_q)
 );

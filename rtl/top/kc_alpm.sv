@@ -128,6 +128,8 @@ module kc_alpm
   logic scan_hitmem_age;
   logic [EM_BANK_IDX_W+EM_ROW_W-1:0] scan_hitmem_addr;
   logic ctrl_scan_idle;
+  logic scan_ctrl_due;
+  logic scan_ctrl_busy;
   logic scan_ctrl_aged_valid;
   kc_em_hit_loc_t scan_ctrl_aged_loc;
   logic ctrl_scan_aged_ready;
@@ -1188,6 +1190,8 @@ module kc_alpm
       .upd_hitmem_clr_loc    (upd_hitmem_clr_loc),
       .upd_hitmem_clr_wide   (upd_hitmem_clr_wide),
       .ctrl_scan_idle        (ctrl_scan_idle),
+      .scan_ctrl_due         (scan_ctrl_due),
+      .scan_ctrl_busy        (scan_ctrl_busy),
       .scan_ctrl_aged_valid  (scan_ctrl_aged_valid),
       .scan_ctrl_aged_loc    (scan_ctrl_aged_loc),
       .ctrl_scan_aged_ready  (ctrl_scan_aged_ready),
@@ -1223,6 +1227,8 @@ module kc_alpm
       .scan_host_cursor    (scan_host_cursor),
       .scan_host_passes    (scan_host_passes),
       .ctrl_scan_idle      (ctrl_scan_idle),
+      .scan_ctrl_due       (scan_ctrl_due),
+      .scan_ctrl_busy      (scan_ctrl_busy),
       .scan_ctrl_aged_valid(scan_ctrl_aged_valid),
       .scan_ctrl_aged_loc  (scan_ctrl_aged_loc),
       .ctrl_scan_aged_ready(ctrl_scan_aged_ready),

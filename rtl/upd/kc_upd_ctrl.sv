@@ -1,7 +1,6 @@
 module kc_upd_ctrl
   import kc_pkg::*;
   import kc_upd_cmd_pkg::*;
-  import kc_upd_em_pkg::kc_upd_em_move_t;
 #(
     parameter int LOG_DEPTH = TXN_LOG_DEPTH
 ) (
@@ -60,6 +59,8 @@ module kc_upd_ctrl
     output logic           upd_hitmem_clr_wide,
 
     output logic                          ctrl_scan_idle,
+    input  logic                          scan_ctrl_due,
+    input  logic                          scan_ctrl_busy,
     input  logic                          scan_ctrl_aged_valid,
     input  kc_em_hit_loc_t                scan_ctrl_aged_loc,
     output logic                          ctrl_scan_aged_ready,
@@ -114,8 +115,6 @@ module kc_upd_ctrl
     output logic               upd_host_aged
 );
 
-  localparam int RCPT_SPACE_W = $clog2(RCPT_FIFO_DEPTH + 1);
-
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_YIELD,
@@ -156,21 +155,15 @@ module kc_upd_ctrl
   logic                                 go_close;
   logic                                 go_begin;
   logic                                 go_rehash;
-  kc_rcode_e                            go_code;
-  logic                                 em_start_q;
-  logic                                 lpm_start_q;
-  logic                                 acl_start_q;
-  logic                                 audit_start_q;
+  logic                                 em_start;
   logic                                 note_from_yield_q;
 
   // command outcome
-  kc_rcode_e                            rcpt_code_q;
-  logic                                 result_change_q;
-  logic                                 result_inc_q;
-  logic                                 result_dec_q;
+  kc_rcode_e                            cmd_code;
+  logic                                 result_change;
+  logic                                 result_inc;
+  logic                                 result_dec;
   logic                                 engine_done;
-  kc_rcode_e                            engine_code;
-  logic                                 engine_change;
   logic                                 audit_done;
   logic                                 plan_apply;
   logic                                 plan_cancel;
@@ -193,9 +186,6 @@ module kc_upd_ctrl
   logic                                 txn_settle;
   logic                                 txn_abort;
 
-  // committed seeds
-  logic             [       SEED_W-1:0] seed_a_q;
-  logic             [       SEED_W-1:0] seed_b_q;
   logic                                 seed_write_ok;
 
   // em engine
@@ -217,67 +207,26 @@ module kc_upd_ctrl
   logic                                 rehash_notice;
   kc_rcode_e                            rehash_notice_code;
   logic             [             15:0] rehash_notice_info;
-  logic                                 rehash_done;
   logic                                 rehash_paused;
   logic             [             15:0] rehash_cookie_q;
 
-  // maintenance ports of the command and of the rehash
-  logic                                 em_tmem_mnt_req          [     EM_BANKS];
-  logic                                 em_tmem_mnt_write        [     EM_BANKS];
-  logic             [     EM_ROW_W-1:0] em_tmem_mnt_row          [     EM_BANKS];
-  logic             [     EM_SLOTS-1:0] em_tmem_mnt_wmask        [     EM_BANKS];
-  kc_em_row_t                           em_tmem_mnt_wdata        [     EM_BANKS];
-  logic                                 tmem_em_mnt_gnt          [     EM_BANKS];
-  logic                                 tmem_em_mnt_rvalid       [     EM_BANKS];
-  logic                                 tmem_em_mnt_wdone        [     EM_BANKS];
-  logic                                 rehash_tmem_mnt_req      [     EM_BANKS];
-  logic                                 rehash_tmem_mnt_write    [     EM_BANKS];
-  logic             [     EM_ROW_W-1:0] rehash_tmem_mnt_row      [     EM_BANKS];
-  logic             [     EM_SLOTS-1:0] rehash_tmem_mnt_wmask    [     EM_BANKS];
-  kc_em_row_t                           rehash_tmem_mnt_wdata    [     EM_BANKS];
-  logic                                 em_hitmem_clr_valid;
-  kc_em_hit_loc_t                       em_hitmem_clr_loc;
-  logic                                 em_hitmem_clr_wide;
-  logic                                 rehash_hitmem_clr_valid;
-  kc_em_hit_loc_t                       rehash_hitmem_clr_loc;
-  logic                                 rehash_hitmem_clr_wide;
-
-  // aged deletes
-  logic                                 scan_idle_q;
-  logic                                 scan_idle_d;
+  // scan turns and aged deletes
+  logic                                 turn_hold;
+  logic                                 turn_boundary;
+  logic                                 turn_quiet;
+  logic                                 scan_idle;
   logic                                 aged_take;
   logic                                 aged_q;
-  logic                                 aged_read;
   logic                                 aged_done;
   logic                                 aged_keep;
   logic                                 aged_go;
   logic             [EM_KEY_WIDE_W-1:0] aged_key;
   logic                                 aged_wide;
   logic                                 aged_stash;
-  logic                                 aged_tmem_mnt_req        [     EM_BANKS];
-  logic             [     EM_ROW_W-1:0] aged_tmem_mnt_row;
-  logic                                 tmem_aged_mnt_gnt        [     EM_BANKS];
-  logic                                 tmem_aged_mnt_rvalid     [     EM_BANKS];
 
   // receipt
-  logic                                 rcpt_valid_q;
-  logic                                 rcpt_take;
   logic                                 rcpt_done;
-  logic                                 rcpt_last;
-  logic             [  RCPT_BEAT_W-1:0] rcpt_beat_q;
-  logic             [  RCPT_BEAT_W-1:0] rcpt_tail_len_q;
-  logic             [  RCPT_BEAT_W-1:0] rcpt_tail_len;
-  logic             [  RCPT_BEAT_W-1:0] rcpt_load_len;
-  logic             [  AXIS_DATA_W-1:0] rcpt_load_data           [RCPT_TAIL_MAX];
-  logic             [  AXIS_DATA_W-1:0] rcpt_tail_q              [RCPT_TAIL_MAX];
-  logic                                 rcpt_room;
-  kc_rcpt_hdr_t                         rcpt_hdr;
-  kc_upd_em_move_t                      em_hitmem_move;
-  logic                                 rehash_hitmem_move_valid;
-  logic                                 rehash_hitmem_move_merge;
-  kc_em_hit_loc_t                       rehash_hitmem_move_src;
-  kc_em_hit_loc_t                       rehash_hitmem_move_dst;
-  logic                                 rehash_hitmem_move_wide;
+  kc_rcode_e                            rcpt_code;
 
   // events
   logic                                 command_evt_q;
@@ -287,10 +236,9 @@ module kc_upd_ctrl
   logic                                 aged_evt_q;
 
   assign idle = (state_q == ST_IDLE) && cmd_ctrl_idle;
-  assign cmd_accept = (state_q == ST_IDLE) && !rehash_notice && !(scan_idle_q && scan_ctrl_aged_valid);
+  assign cmd_accept = (state_q == ST_IDLE) && !rehash_notice && !turn_hold &&
+      !(scan_idle && scan_ctrl_aged_valid);
   assign cmd_release = (state_q == ST_RCPT) && rcpt_done && !aged_q;
-  assign rcpt_take = rcpt_valid_q && upd_rcpt_ready;
-  assign rcpt_done = rcpt_take && rcpt_last;
 
   kc_upd_cmd u_cmd (
       .clk               (clk),
@@ -318,49 +266,57 @@ module kc_upd_ctrl
   // a command starts only at a row boundary of the rehash, after any notice it has raised
   assign yield_go = (state_q == ST_YIELD) && rehash_idle && !rehash_notice;
 
-  // dispatch of a whole command
-  always_comb begin
-    go_em     = 1'b0;
-    go_engine = 1'b0;
-    go_audit  = 1'b0;
-    go_commit = 1'b0;
-    go_abort  = 1'b0;
-    go_close  = 1'b0;
-    go_begin  = 1'b0;
-    go_rehash = 1'b0;
-    go_code   = RC_OK;
-    if (cmd_ctrl_bad) begin
-      go_code = RC_BAD_COMMAND;
-    end else begin
-      unique case (cmd_ctrl_kind)
-        CMD_EM: go_em = 1'b1;
-        CMD_LPM, CMD_ACL: go_engine = 1'b1;
-        CMD_AUDIT: begin
-          go_audit = !txn_ctrl_open;
-          go_code  = txn_ctrl_open ? RC_BAD_COMMAND : RC_OK;
-        end
-        CMD_BEGIN: begin
-          go_begin = !txn_ctrl_open;
-          go_code  = txn_ctrl_open ? RC_BAD_COMMAND : RC_OK;
-        end
-        CMD_COMMIT: begin
-          // an all-or-nothing transaction with a failed command is aborted instead
-          go_abort  = txn_ctrl_open && txn_ctrl_failed;
-          go_commit = txn_ctrl_open && !txn_ctrl_failed && txn_ctrl_changed;
-          go_close  = txn_ctrl_open && !txn_ctrl_failed && !txn_ctrl_changed;
-          go_code   = !txn_ctrl_open ? RC_BAD_COMMAND : txn_ctrl_failed ? RC_ABORTED : RC_OK;
-        end
-        CMD_ABORT: begin
-          go_abort = txn_ctrl_open;
-          go_code  = txn_ctrl_open ? RC_OK : RC_BAD_COMMAND;
-        end
-        default: begin
-          go_rehash = !upd_em_rehash_active;
-          go_code   = upd_em_rehash_active ? RC_BAD_COMMAND : RC_OK;
-        end
-      endcase
-    end
-  end
+  kc_upd_ctrl_disp u_disp (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .audit_present         (audit_present),
+      .ctrl_disp_yield_go    (yield_go),
+      .ctrl_disp_aged_go     (aged_go),
+      .ctrl_disp_plan        (state_q == ST_EM_PLAN),
+      .ctrl_disp_engine      (state_q == ST_ENGINE),
+      .ctrl_disp_close       (state_q == ST_CLOSE),
+      .cmd_ctrl_bad          (cmd_ctrl_bad),
+      .cmd_ctrl_kind         (cmd_ctrl_kind),
+      .txn_ctrl_open         (txn_ctrl_open),
+      .txn_ctrl_failed       (txn_ctrl_failed),
+      .txn_ctrl_changed      (txn_ctrl_changed),
+      .upd_em_rehash_active  (upd_em_rehash_active),
+      .em_ctrl_plan_valid    (em_ctrl_plan_valid),
+      .em_ctrl_plan_code     (em_ctrl_plan_code),
+      .em_ctrl_plan_change   (em_ctrl_plan_change),
+      .em_ctrl_plan_count_inc(em_ctrl_plan_count_inc),
+      .em_ctrl_plan_count_dec(em_ctrl_plan_count_dec),
+      .lpm_ctrl_done         (lpm_ctrl_done),
+      .lpm_ctrl_code         (lpm_ctrl_code),
+      .lpm_ctrl_change       (lpm_ctrl_change),
+      .acl_ctrl_done         (acl_ctrl_done),
+      .acl_ctrl_code         (acl_ctrl_code),
+      .acl_ctrl_change       (acl_ctrl_change),
+      .audit_ctrl_done       (audit_ctrl_done),
+      .audit_ctrl_code       (audit_ctrl_code),
+      .go_em                 (go_em),
+      .go_engine             (go_engine),
+      .go_audit              (go_audit),
+      .go_commit             (go_commit),
+      .go_abort              (go_abort),
+      .go_close              (go_close),
+      .go_begin              (go_begin),
+      .go_rehash             (go_rehash),
+      .em_start_q            (em_start),
+      .lpm_start_q           (ctrl_lpm_start),
+      .acl_start_q           (ctrl_acl_start),
+      .audit_start_q         (ctrl_audit_start),
+      .plan_apply            (plan_apply),
+      .plan_cancel           (plan_cancel),
+      .audit_done            (audit_done),
+      .engine_done           (engine_done),
+      .rcpt_code_q           (cmd_code),
+      .result_change_q       (result_change),
+      .result_inc_q          (result_inc),
+      .result_dec_q          (result_dec),
+      .txn_result            (txn_result),
+      .txn_result_fail       (txn_result_fail)
+  );
 
   assign rehash_start = yield_go && go_rehash;
 
@@ -393,7 +349,7 @@ module kc_upd_ctrl
       ST_ENGINE: if (engine_done) state_d = ST_CLOSE;
       ST_CLOSE: begin
         // a failed aged delete sends no receipt
-        if (!txn_ctrl_open && result_change_q) state_d = ST_COMMIT;
+        if (!txn_ctrl_open && result_change) state_d = ST_COMMIT;
         else state_d = aged_q ? ST_IDLE : ST_RCPT;
       end
       ST_COMMIT: state_d = ST_WAIT;
@@ -420,62 +376,34 @@ module kc_upd_ctrl
     end
   end
 
-  // aged deletes, only while the controller was idle for a whole cycle
-  assign aged_take = scan_idle_q && scan_ctrl_aged_valid;
-  assign aged_go = (state_q == ST_AGED) && aged_done && aged_keep;
-  assign scan_idle_d = (state_q == ST_IDLE) && (state_d == ST_IDLE) && cmd_ctrl_idle &&
-      !cmd_ctrl_head && !aged_take && !txn_ctrl_open && rehash_idle && !rehash_notice &&
-      !(upd_em_rehash_active && !rehash_paused) && em_ctrl_settle_idle && tmem_all_init_done;
+  // turns of the aging scan between commands and rehash rows
+  assign turn_boundary = (state_q == ST_IDLE) && cmd_ctrl_idle && !txn_ctrl_open && rehash_idle &&
+      !rehash_notice && em_ctrl_settle_idle && tmem_all_init_done;
+  assign turn_quiet = turn_boundary && (state_d == ST_IDLE) && !cmd_ctrl_head && !aged_take;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_idle_q <= 1'b0;
-    end else if (scan_idle_d != scan_idle_q) begin
-      scan_idle_q <= scan_idle_d;
-    end
-  end
+  kc_upd_ctrl_turn u_turn (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_turn_open    (txn_ctrl_open),
+      .ctrl_turn_boundary(turn_boundary),
+      .ctrl_turn_waiting (cmd_upd_valid || (upd_em_rehash_active && !rehash_paused)),
+      .ctrl_turn_other   (cmd_ctrl_head || !rehash_idle),
+      .ctrl_turn_quiet   (turn_quiet),
+      .scan_ctrl_due     (scan_ctrl_due),
+      .scan_ctrl_busy    (scan_ctrl_busy),
+      .turn_ctrl_hold    (turn_hold),
+      .ctrl_scan_idle    (scan_idle)
+  );
+
+  // aged deletes, only while the controller was idle for a whole cycle
+  assign aged_take = scan_idle && scan_ctrl_aged_valid;
+  assign aged_go   = (state_q == ST_AGED) && aged_done && aged_keep;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aged_q <= 1'b0;
     end else if (aged_take || ((state_q != ST_IDLE) && (state_d == ST_IDLE))) begin
       aged_q <= aged_take;
-    end
-  end
-
-  kc_upd_aged u_aged (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .ctrl_aged_take         (aged_take),
-      .scan_ctrl_aged_loc     (scan_ctrl_aged_loc),
-      .aged_tmem_em_mnt_req   (aged_tmem_mnt_req),
-      .aged_tmem_em_mnt_row   (aged_tmem_mnt_row),
-      .tmem_aged_em_mnt_gnt   (tmem_aged_mnt_gnt),
-      .tmem_aged_em_mnt_rvalid(tmem_aged_mnt_rvalid),
-      .tmem_upd_em_mnt_rdata  (tmem_upd_em_mnt_rdata),
-      .tmem_upd_em_mnt_rerr   (tmem_upd_em_mnt_rerr),
-      .stash_upd_entries      (stash_upd_entries),
-      .aged_ctrl_read         (aged_read),
-      .aged_ctrl_done         (aged_done),
-      .aged_ctrl_keep         (aged_keep),
-      .aged_ctrl_key          (aged_key),
-      .aged_ctrl_wide         (aged_wide),
-      .aged_ctrl_stash        (aged_stash)
-  );
-
-  // engine starts, one cycle after the dispatch
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      em_start_q    <= 1'b0;
-      lpm_start_q   <= 1'b0;
-      acl_start_q   <= 1'b0;
-      audit_start_q <= 1'b0;
-    end else if (yield_go || aged_go || em_start_q || lpm_start_q || acl_start_q || audit_start_q)
-    begin
-      em_start_q    <= (yield_go && go_em) || aged_go;
-      lpm_start_q   <= yield_go && go_engine && (cmd_ctrl_kind == CMD_LPM);
-      acl_start_q   <= yield_go && go_engine && (cmd_ctrl_kind == CMD_ACL);
-      audit_start_q <= yield_go && go_audit;
     end
   end
 
@@ -486,45 +414,6 @@ module kc_upd_ctrl
       rehash_cookie_q <= cmd_all_hdr.cookie;
     end
   end
-
-  // command outcome
-  assign plan_apply = (state_q == ST_EM_PLAN) && em_ctrl_plan_valid && em_ctrl_plan_change;
-  assign plan_cancel = (state_q == ST_EM_PLAN) && em_ctrl_plan_valid && !em_ctrl_plan_change;
-  assign audit_done = (state_q == ST_ENGINE) && audit_present && audit_ctrl_done;
-  assign engine_done = (state_q == ST_ENGINE) && (lpm_ctrl_done || acl_ctrl_done || audit_done);
-  assign engine_code = audit_done ? audit_ctrl_code : lpm_ctrl_done ? lpm_ctrl_code : acl_ctrl_code;
-  assign engine_change = !audit_done && (lpm_ctrl_done ? lpm_ctrl_change : acl_ctrl_change);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rcpt_code_q     <= RC_OK;
-      result_change_q <= 1'b0;
-      result_inc_q    <= 1'b0;
-      result_dec_q    <= 1'b0;
-    end else if (yield_go || aged_go || ((state_q == ST_EM_PLAN) && em_ctrl_plan_valid) ||
-                 engine_done) begin
-      if (yield_go || aged_go) begin
-        rcpt_code_q     <= aged_go ? RC_OK : go_code;
-        result_change_q <= 1'b0;
-        result_inc_q    <= 1'b0;
-        result_dec_q    <= 1'b0;
-      end else if (engine_done) begin
-        rcpt_code_q     <= engine_code;
-        result_change_q <= engine_change && (engine_code == RC_OK);
-      end else begin
-        rcpt_code_q     <= em_ctrl_plan_code;
-        result_change_q <= plan_apply;
-        result_inc_q    <= plan_apply && em_ctrl_plan_count_inc;
-        result_dec_q    <= plan_apply && em_ctrl_plan_count_dec;
-      end
-    end
-  end
-
-  // table commands report at close, the others when they are dispatched
-  assign txn_result = (state_q == ST_CLOSE) ||
-      (yield_go && !go_em && !go_engine && !go_audit && !go_commit && !go_abort && !go_close &&
-       !go_begin);
-  assign txn_result_fail = (state_q == ST_CLOSE) ? (rcpt_code_q != RC_OK) : (go_code != RC_OK);
 
   kc_upd_txn #(
       .LOG_DEPTH(LOG_DEPTH)
@@ -537,9 +426,9 @@ module kc_upd_ctrl
       .ctrl_txn_begin_aon       (cmd_all_hdr.flags[FLAG_ALL_OR_NOTHING]),
       .ctrl_txn_result          (txn_result),
       .ctrl_txn_result_fail     (txn_result_fail),
-      .ctrl_txn_result_change   ((state_q == ST_CLOSE) && result_change_q),
-      .ctrl_txn_result_inc      ((state_q == ST_CLOSE) && result_inc_q),
-      .ctrl_txn_result_dec      ((state_q == ST_CLOSE) && result_dec_q),
+      .ctrl_txn_result_change   ((state_q == ST_CLOSE) && result_change),
+      .ctrl_txn_result_inc      ((state_q == ST_CLOSE) && result_inc),
+      .ctrl_txn_result_dec      ((state_q == ST_CLOSE) && result_dec),
       .ctrl_txn_result_em_delete(aged_q || (cmd_all_hdr.opcode == OP_EM_DELETE)),
       .ctrl_txn_commit          (state_q == ST_COMMIT),
       .ctrl_txn_abort           (state_q == ST_ABORT),
@@ -587,104 +476,34 @@ module kc_upd_ctrl
   assign seed_write_ok = idle && !txn_ctrl_open && (em_count == '0) && !upd_em_rehash_active &&
       rehash_idle;
 
-  // the way's seed takes the new value at the edge where the rehash ends
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seed_a_q <= EM_SEED_A_RESET;
-    end else if (rehash_done && !upd_em_rehash_way) begin
-      seed_a_q <= upd_em_rehash_seed;
-    end else if (seed_write_ok && host_upd_seed_we[0]) begin
-      seed_a_q <= host_upd_seed_wdata;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seed_b_q <= EM_SEED_B_RESET;
-    end else if (rehash_done && upd_em_rehash_way) begin
-      seed_b_q <= upd_em_rehash_seed;
-    end else if (seed_write_ok && host_upd_seed_we[1]) begin
-      seed_b_q <= host_upd_seed_wdata;
-    end
-  end
-
-  // receipt beats after the header
-  always_comb begin
-    rcpt_load_len = '0;
-    for (int i = 0; i < RCPT_TAIL_MAX; i++) begin
-      rcpt_load_data[i] = '0;
-    end
-    if (audit_done && (audit_ctrl_code == RC_OK)) begin
-      rcpt_load_len     = RCPT_BEAT_W'(1);
-      rcpt_load_data[0] = audit_ctrl_result;
-    end
-    if (aged_go) begin
-      rcpt_load_len = aged_wide ? RCPT_BEAT_W'(3) : RCPT_BEAT_W'(2);
-      rcpt_load_data[0] = aged_key[AXIS_DATA_W-1:0];
-      rcpt_load_data[1] = aged_wide ? aged_key[2*AXIS_DATA_W-1:AXIS_DATA_W] :
-          AXIS_DATA_W'(aged_key[EM_KEY_NARROW_W-1:AXIS_DATA_W]);
-      rcpt_load_data[2] = AXIS_DATA_W'(aged_key[EM_KEY_WIDE_W-1:2*AXIS_DATA_W]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rcpt_tail_len_q <= '0;
-    end else if (yield_go || audit_done || aged_go) begin
-      rcpt_tail_len_q <= rcpt_load_len;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (audit_done || aged_go) begin
-      rcpt_tail_q <= rcpt_load_data;
-    end
-  end
-
-  assign rcpt_tail_len = (state_q == ST_RCPT) ? rcpt_tail_len_q : '0;
-  assign rcpt_last = (rcpt_beat_q == rcpt_tail_len);
-
-  // a receipt starts only with room for all of its beats, so it is never split in the queue
-  assign rcpt_room = rcpt_fifo_space > RCPT_SPACE_W'(rcpt_tail_len);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rcpt_valid_q <= 1'b0;
-      rcpt_beat_q  <= '0;
-    end else if ((state_q == ST_RCPT) || (state_q == ST_NOTE)) begin
-      if (rcpt_done) begin
-        rcpt_valid_q <= 1'b0;
-        rcpt_beat_q  <= '0;
-      end else if (rcpt_take) begin
-        rcpt_beat_q <= rcpt_beat_q + 1'b1;
-      end else if (!rcpt_valid_q && rcpt_room) begin
-        rcpt_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    rcpt_hdr        = '0;
-    rcpt_hdr.opcode = cmd_all_hdr.opcode;
-    rcpt_hdr.code   = rcpt_code_q;
-    rcpt_hdr.cookie = cmd_all_hdr.cookie;
-    rcpt_hdr.epoch  = epoch;
-    if (aged_q) begin
-      rcpt_hdr.opcode = OP_AGED;
-      rcpt_hdr.cookie = '0;
-      rcpt_hdr.info   = {14'b0, aged_stash, aged_wide};
-    end
-    if (state_q == ST_NOTE) begin
-      rcpt_hdr.opcode = OP_REHASH;
-      rcpt_hdr.code   = rehash_notice_code;
-      rcpt_hdr.cookie = rehash_cookie_q;
-      rcpt_hdr.info   = rehash_notice_info;
-    end
-  end
-
-  assign upd_rcpt_valid = rcpt_valid_q;
-  assign upd_rcpt_data  = (rcpt_beat_q == '0) ? rcpt_hdr : rcpt_tail_q[rcpt_beat_q-1'b1];
-  assign upd_rcpt_last  = rcpt_last;
+  kc_upd_ctrl_rcpt u_rcpt (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_rcpt_cmd         (state_q == ST_RCPT),
+      .ctrl_rcpt_note        (state_q == ST_NOTE),
+      .ctrl_rcpt_aged        (aged_q),
+      .ctrl_rcpt_load        (yield_go),
+      .ctrl_rcpt_audit       (audit_done && (audit_ctrl_code == RC_OK)),
+      .ctrl_rcpt_audit_result(audit_ctrl_result),
+      .ctrl_rcpt_aged_load   (aged_go),
+      .ctrl_rcpt_aged_key    (aged_key),
+      .ctrl_rcpt_aged_wide   (aged_wide),
+      .ctrl_rcpt_aged_stash  (aged_stash),
+      .ctrl_rcpt_opcode      (cmd_all_hdr.opcode),
+      .ctrl_rcpt_code        (cmd_code),
+      .ctrl_rcpt_cookie      (cmd_all_hdr.cookie),
+      .ctrl_rcpt_epoch       (epoch),
+      .ctrl_rcpt_note_code   (rehash_notice_code),
+      .ctrl_rcpt_note_cookie (rehash_cookie_q),
+      .ctrl_rcpt_note_info   (rehash_notice_info),
+      .upd_rcpt_valid        (upd_rcpt_valid),
+      .upd_rcpt_ready        (upd_rcpt_ready),
+      .upd_rcpt_data         (upd_rcpt_data),
+      .upd_rcpt_last         (upd_rcpt_last),
+      .rcpt_fifo_space       (rcpt_fifo_space),
+      .rcpt_ctrl_done        (rcpt_done),
+      .rcpt_ctrl_code        (rcpt_code)
+  );
 
   // events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -696,7 +515,7 @@ module kc_upd_ctrl
       aged_evt_q    <= 1'b0;
     end else begin
       command_evt_q <= cmd_ctrl_head;
-      receipt_evt_q <= rcpt_done ? (RCODE_N'(1) << rcpt_hdr.code) : '0;
+      receipt_evt_q <= rcpt_done ? (RCODE_N'(1) << rcpt_code) : '0;
       commit_evt_q  <= (state_q == ST_COMMIT);
       abort_evt_q   <= (state_q == ST_ABORT);
       aged_evt_q    <= rcpt_done && aged_q;
@@ -705,8 +524,6 @@ module kc_upd_ctrl
 
   // outputs
   assign upd_all_epoch          = epoch;
-  assign upd_all_seed_a         = seed_a_q;
-  assign upd_all_seed_b         = seed_b_q;
   assign upd_stash_settle       = txn_settle;
   assign upd_stash_abort        = txn_abort;
   assign upd_host_busy          = !idle;
@@ -718,12 +535,9 @@ module kc_upd_ctrl
   assign upd_host_commit        = commit_evt_q;
   assign upd_host_abort         = abort_evt_q;
   assign upd_host_aged          = aged_evt_q;
-  assign ctrl_scan_idle         = scan_idle_q;
-  assign ctrl_scan_aged_ready   = scan_idle_q;
+  assign ctrl_scan_idle         = scan_idle;
+  assign ctrl_scan_aged_ready   = scan_idle;
 
-  assign ctrl_lpm_start         = lpm_start_q;
-  assign ctrl_acl_start         = acl_start_q;
-  assign ctrl_audit_start       = audit_start_q;
   assign ctrl_all_hdr           = cmd_all_hdr;
   assign ctrl_all_parity        = !epoch[0];
   assign ctrl_all_log_space     = log_space_q;
@@ -732,137 +546,89 @@ module kc_upd_ctrl
   assign ctrl_all_txn_settle    = txn_settle;
   assign ctrl_all_txn_abort     = txn_abort;
 
-  kc_upd_em u_em (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .ctrl_em_start         (em_start_q),
-      .ctrl_em_delete        (aged_q || (cmd_all_hdr.opcode == OP_EM_DELETE)),
-      .ctrl_em_wide          (aged_q ? aged_wide : cmd_all_hdr.flags[FLAG_EM_WIDE]),
-      .ctrl_em_static        (!aged_q && cmd_all_hdr.flags[FLAG_EM_STATIC]),
-      .ctrl_em_result        (cmd_all_hdr.arg[EM_RESULT_W-1:0]),
-      .ctrl_em_key           (aged_q ? aged_key : cmd_em_key),
-      .ctrl_em_parity        (epoch[0]),
-      .ctrl_em_log_space     (log_space_q),
-      .ctrl_em_seed_a        (seed_a_q),
-      .ctrl_em_seed_b        (seed_b_q),
-      .ctrl_em_gen_a         (upd_em_gen_a),
-      .ctrl_em_gen_b         (upd_em_gen_b),
-      .ctrl_em_rehash_active (upd_em_rehash_active),
-      .ctrl_em_rehash_way    (upd_em_rehash_way),
-      .ctrl_em_rehash_seed   (upd_em_rehash_seed),
-      .ctrl_em_rehash_cursor (upd_em_rehash_cursor),
-      .ctrl_em_bound         (host_upd_cuckoo_bound),
-      .em_ctrl_plan_valid    (em_ctrl_plan_valid),
-      .em_ctrl_plan_code     (em_ctrl_plan_code),
-      .em_ctrl_plan_change   (em_ctrl_plan_change),
-      .em_ctrl_plan_count_inc(em_ctrl_plan_count_inc),
-      .em_ctrl_plan_count_dec(em_ctrl_plan_count_dec),
-      .ctrl_em_apply         (plan_apply),
-      .ctrl_em_cancel        (plan_cancel),
-      .em_ctrl_log_valid     (em_ctrl_log_valid),
-      .em_ctrl_log_bank      (em_ctrl_log_bank),
-      .em_ctrl_log_row       (em_ctrl_log_row),
-      .em_ctrl_apply_done    (em_ctrl_apply_done),
-      .ctrl_em_settle_valid  (settle_em),
-      .ctrl_em_settle_abort  (settle_abort),
-      .ctrl_em_settle_bank   (EM_BANK_IDX_W'(settle_row.bank)),
-      .ctrl_em_settle_row    (EM_ROW_W'(settle_row.row)),
-      .em_ctrl_settle_ready  (em_ctrl_settle_ready),
-      .em_ctrl_settle_idle   (em_ctrl_settle_idle),
-      .upd_tmem_em_mnt_req   (em_tmem_mnt_req),
-      .upd_tmem_em_mnt_write (em_tmem_mnt_write),
-      .upd_tmem_em_mnt_row   (em_tmem_mnt_row),
-      .upd_tmem_em_mnt_wmask (em_tmem_mnt_wmask),
-      .upd_tmem_em_mnt_wdata (em_tmem_mnt_wdata),
-      .tmem_upd_em_mnt_gnt   (tmem_em_mnt_gnt),
-      .tmem_upd_em_mnt_rvalid(tmem_em_mnt_rvalid),
-      .tmem_upd_em_mnt_rdata (tmem_upd_em_mnt_rdata),
-      .tmem_upd_em_mnt_rerr  (tmem_upd_em_mnt_rerr),
-      .tmem_upd_em_mnt_wdone (tmem_em_mnt_wdone),
-      .upd_stash_we          (upd_stash_we),
-      .upd_stash_idx         (upd_stash_idx),
-      .upd_stash_entry       (upd_stash_entry),
-      .stash_upd_entries     (stash_upd_entries),
-      .upd_hitmem_clr_valid  (em_hitmem_clr_valid),
-      .upd_hitmem_clr_loc    (em_hitmem_clr_loc),
-      .upd_hitmem_clr_wide   (em_hitmem_clr_wide),
-      .upd_hitmem_move       (em_hitmem_move),
-      .hitmem_upd_move_ready (hitmem_upd_move_ready && !rehash_hitmem_move_valid)
+  // exact-match engine, background rehash and aged reads on the em table
+  kc_upd_ctrl_em u_em (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_em_start          (em_start),
+      .ctrl_em_delete         (aged_q || (cmd_all_hdr.opcode == OP_EM_DELETE)),
+      .ctrl_em_wide           (aged_q ? aged_wide : cmd_all_hdr.flags[FLAG_EM_WIDE]),
+      .ctrl_em_static         (!aged_q && cmd_all_hdr.flags[FLAG_EM_STATIC]),
+      .ctrl_em_result         (cmd_all_hdr.arg[EM_RESULT_W-1:0]),
+      .ctrl_em_key            (aged_q ? aged_key : cmd_em_key),
+      .ctrl_em_parity         (epoch[0]),
+      .ctrl_em_log_space      (log_space_q),
+      .host_upd_cuckoo_bound  (host_upd_cuckoo_bound),
+      .em_ctrl_plan_valid     (em_ctrl_plan_valid),
+      .em_ctrl_plan_code      (em_ctrl_plan_code),
+      .em_ctrl_plan_change    (em_ctrl_plan_change),
+      .em_ctrl_plan_count_inc (em_ctrl_plan_count_inc),
+      .em_ctrl_plan_count_dec (em_ctrl_plan_count_dec),
+      .ctrl_em_apply          (plan_apply),
+      .ctrl_em_cancel         (plan_cancel),
+      .em_ctrl_log_valid      (em_ctrl_log_valid),
+      .em_ctrl_log_bank       (em_ctrl_log_bank),
+      .em_ctrl_log_row        (em_ctrl_log_row),
+      .em_ctrl_apply_done     (em_ctrl_apply_done),
+      .ctrl_em_settle_valid   (settle_em),
+      .ctrl_em_settle_abort   (settle_abort),
+      .ctrl_em_settle_bank    (EM_BANK_IDX_W'(settle_row.bank)),
+      .ctrl_em_settle_row     (EM_ROW_W'(settle_row.row)),
+      .em_ctrl_settle_ready   (em_ctrl_settle_ready),
+      .em_ctrl_settle_idle    (em_ctrl_settle_idle),
+      .ctrl_rehash_start      (rehash_start),
+      .ctrl_rehash_way        (cmd_all_hdr.flags[0]),
+      .ctrl_rehash_seed       (cmd_all_hdr.arg),
+      .ctrl_rehash_hold       (!idle || txn_ctrl_open || turn_hold),
+      .ctrl_rehash_resume     (txn_rehash_resume),
+      .ctrl_rehash_notice_take((state_q == ST_NOTE) && rcpt_done),
+      .rehash_ctrl_idle       (rehash_idle),
+      .rehash_ctrl_notice     (rehash_notice),
+      .rehash_ctrl_notice_code(rehash_notice_code),
+      .rehash_ctrl_notice_info(rehash_notice_info),
+      .rehash_ctrl_paused     (rehash_paused),
+      .upd_em_gen_a           (upd_em_gen_a),
+      .upd_em_gen_b           (upd_em_gen_b),
+      .upd_em_rehash_active   (upd_em_rehash_active),
+      .upd_em_rehash_way      (upd_em_rehash_way),
+      .upd_em_rehash_seed     (upd_em_rehash_seed),
+      .upd_em_rehash_cursor   (upd_em_rehash_cursor),
+      .host_upd_seed_we       (host_upd_seed_we),
+      .host_upd_seed_wdata    (host_upd_seed_wdata),
+      .ctrl_seed_write_ok     (seed_write_ok),
+      .upd_all_seed_a         (upd_all_seed_a),
+      .upd_all_seed_b         (upd_all_seed_b),
+      .ctrl_aged_take         (aged_take),
+      .scan_ctrl_aged_loc     (scan_ctrl_aged_loc),
+      .aged_ctrl_done         (aged_done),
+      .aged_ctrl_keep         (aged_keep),
+      .aged_ctrl_key          (aged_key),
+      .aged_ctrl_wide         (aged_wide),
+      .aged_ctrl_stash        (aged_stash),
+      .upd_tmem_em_mnt_req    (upd_tmem_em_mnt_req),
+      .upd_tmem_em_mnt_write  (upd_tmem_em_mnt_write),
+      .upd_tmem_em_mnt_row    (upd_tmem_em_mnt_row),
+      .upd_tmem_em_mnt_wmask  (upd_tmem_em_mnt_wmask),
+      .upd_tmem_em_mnt_wdata  (upd_tmem_em_mnt_wdata),
+      .tmem_upd_em_mnt_gnt    (tmem_upd_em_mnt_gnt),
+      .tmem_upd_em_mnt_rvalid (tmem_upd_em_mnt_rvalid),
+      .tmem_upd_em_mnt_rdata  (tmem_upd_em_mnt_rdata),
+      .tmem_upd_em_mnt_rerr   (tmem_upd_em_mnt_rerr),
+      .tmem_upd_em_mnt_wdone  (tmem_upd_em_mnt_wdone),
+      .upd_stash_we           (upd_stash_we),
+      .upd_stash_idx          (upd_stash_idx),
+      .upd_stash_entry        (upd_stash_entry),
+      .stash_upd_entries      (stash_upd_entries),
+      .upd_hitmem_clr_valid   (upd_hitmem_clr_valid),
+      .upd_hitmem_clr_loc     (upd_hitmem_clr_loc),
+      .upd_hitmem_clr_wide    (upd_hitmem_clr_wide),
+      .upd_hitmem_move_valid  (upd_hitmem_move_valid),
+      .hitmem_upd_move_ready  (hitmem_upd_move_ready),
+      .upd_hitmem_move_merge  (upd_hitmem_move_merge),
+      .upd_hitmem_move_src    (upd_hitmem_move_src),
+      .upd_hitmem_move_dst    (upd_hitmem_move_dst),
+      .upd_hitmem_move_wide   (upd_hitmem_move_wide),
+      .upd_hitmem_move_guard  (upd_hitmem_move_guard)
   );
-
-  // background work holds while a transaction is open
-  kc_upd_rehash u_rehash (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctrl_rehash_start       (rehash_start),
-      .ctrl_rehash_way         (cmd_all_hdr.flags[0]),
-      .ctrl_rehash_seed        (cmd_all_hdr.arg),
-      .ctrl_rehash_hold        (!idle || txn_ctrl_open),
-      .ctrl_rehash_resume      (txn_rehash_resume),
-      .ctrl_rehash_notice_take ((state_q == ST_NOTE) && rcpt_done),
-      .rehash_ctrl_idle        (rehash_idle),
-      .rehash_ctrl_notice      (rehash_notice),
-      .rehash_ctrl_notice_code (rehash_notice_code),
-      .rehash_ctrl_notice_info (rehash_notice_info),
-      .rehash_ctrl_done        (rehash_done),
-      .rehash_ctrl_paused      (rehash_paused),
-      .rehash_all_active       (upd_em_rehash_active),
-      .rehash_all_way          (upd_em_rehash_way),
-      .rehash_all_seed         (upd_em_rehash_seed),
-      .rehash_all_cursor       (upd_em_rehash_cursor),
-      .rehash_all_gen_a        (upd_em_gen_a),
-      .rehash_all_gen_b        (upd_em_gen_b),
-      .rehash_tmem_mnt_req     (rehash_tmem_mnt_req),
-      .rehash_tmem_mnt_write   (rehash_tmem_mnt_write),
-      .rehash_tmem_mnt_row     (rehash_tmem_mnt_row),
-      .rehash_tmem_mnt_wmask   (rehash_tmem_mnt_wmask),
-      .rehash_tmem_mnt_wdata   (rehash_tmem_mnt_wdata),
-      .tmem_upd_em_mnt_gnt     (tmem_upd_em_mnt_gnt),
-      .tmem_upd_em_mnt_rvalid  (tmem_upd_em_mnt_rvalid),
-      .tmem_upd_em_mnt_rdata   (tmem_upd_em_mnt_rdata),
-      .tmem_upd_em_mnt_rerr    (tmem_upd_em_mnt_rerr),
-      .tmem_upd_em_mnt_wdone   (tmem_upd_em_mnt_wdone),
-      .rehash_hitmem_clr_valid (rehash_hitmem_clr_valid),
-      .rehash_hitmem_clr_loc   (rehash_hitmem_clr_loc),
-      .rehash_hitmem_clr_wide  (rehash_hitmem_clr_wide),
-      .rehash_hitmem_move_valid(rehash_hitmem_move_valid),
-      .hitmem_rehash_move_ready(hitmem_upd_move_ready),
-      .rehash_hitmem_move_merge(rehash_hitmem_move_merge),
-      .rehash_hitmem_move_src  (rehash_hitmem_move_src),
-      .rehash_hitmem_move_dst  (rehash_hitmem_move_dst),
-      .rehash_hitmem_move_wide (rehash_hitmem_move_wide)
-  );
-
-  // the rehash owns the ports between its row start and its row boundary, the aged read while
-  // the candidate is read
-  always_comb begin
-    for (int b = 0; b < EM_BANKS; b++) begin
-      tmem_em_mnt_gnt[b] = rehash_idle && !aged_read && tmem_upd_em_mnt_gnt[b];
-      tmem_em_mnt_rvalid[b] = rehash_idle && !aged_read && tmem_upd_em_mnt_rvalid[b];
-      tmem_em_mnt_wdone[b] = rehash_idle && !aged_read && tmem_upd_em_mnt_wdone[b];
-      tmem_aged_mnt_gnt[b] = rehash_idle && aged_read && tmem_upd_em_mnt_gnt[b];
-      tmem_aged_mnt_rvalid[b] = rehash_idle && aged_read && tmem_upd_em_mnt_rvalid[b];
-      upd_tmem_em_mnt_req[b]   = !rehash_idle ? rehash_tmem_mnt_req[b] :
-          aged_read ? aged_tmem_mnt_req[b] : em_tmem_mnt_req[b];
-      upd_tmem_em_mnt_write[b] = !rehash_idle ? rehash_tmem_mnt_write[b] :
-          !aged_read && em_tmem_mnt_write[b];
-      upd_tmem_em_mnt_row[b]   = !rehash_idle ? rehash_tmem_mnt_row[b] :
-          aged_read ? aged_tmem_mnt_row : em_tmem_mnt_row[b];
-      upd_tmem_em_mnt_wmask[b] = rehash_idle ? em_tmem_mnt_wmask[b] : rehash_tmem_mnt_wmask[b];
-      upd_tmem_em_mnt_wdata[b] = rehash_idle ? em_tmem_mnt_wdata[b] : rehash_tmem_mnt_wdata[b];
-    end
-  end
-
-  assign upd_hitmem_clr_valid = em_hitmem_clr_valid || rehash_hitmem_clr_valid;
-  assign upd_hitmem_clr_loc = rehash_hitmem_clr_valid ? rehash_hitmem_clr_loc : em_hitmem_clr_loc;
-  assign upd_hitmem_clr_wide = rehash_hitmem_clr_valid ? rehash_hitmem_clr_wide : em_hitmem_clr_wide;
-
-  // hit-bit moves, the rehash first
-  assign upd_hitmem_move_valid = rehash_hitmem_move_valid || em_hitmem_move.valid;
-  assign upd_hitmem_move_merge = rehash_hitmem_move_valid ? rehash_hitmem_move_merge : em_hitmem_move.merge;
-  assign upd_hitmem_move_src = rehash_hitmem_move_valid ? rehash_hitmem_move_src : em_hitmem_move.src;
-  assign upd_hitmem_move_dst = rehash_hitmem_move_valid ? rehash_hitmem_move_dst : em_hitmem_move.dst;
-  assign upd_hitmem_move_wide = rehash_hitmem_move_valid ? rehash_hitmem_move_wide : em_hitmem_move.wide;
-  assign upd_hitmem_move_guard = rehash_hitmem_move_valid ? '0 : em_hitmem_move.guard;
 
 endmodule

@@ -23,6 +23,8 @@ module kc_upd_scan
     output logic [        15:0] scan_host_passes,
 
     input  logic           ctrl_scan_idle,
+    output logic           scan_ctrl_due,
+    output logic           scan_ctrl_busy,
     output logic           scan_ctrl_aged_valid,
     output kc_em_hit_loc_t scan_ctrl_aged_loc,
     input  logic           ctrl_scan_aged_ready,
@@ -88,7 +90,8 @@ module kc_upd_scan
 
   // hit memory request
   assign scan_stepping = (scan_state == ScanStep);
-  assign scan_hitmem_req = (scan_stepping && ctrl_scan_idle) || scan_state == ScanPeek;
+  assign scan_hitmem_req = (scan_stepping && ctrl_scan_idle && host_scan_enable) ||
+      scan_state == ScanPeek;
   assign scan_hitmem_age = scan_stepping;
   assign scan_hitmem_stash = scan_stepping ? scan_cursor_stash : scan_peek_stash;
   assign scan_hitmem_addr = scan_stepping ? scan_cursor_addr : scan_peek_addr;
@@ -122,6 +125,10 @@ module kc_upd_scan
   // the controller leaves idle only to take an offer, so a busy controller that took none has started other work
   assign scan_offer_take = scan_ctrl_aged_valid && ctrl_scan_aged_ready;
   assign scan_offer_drop = scan_state == ScanOffer && !ctrl_scan_idle && !scan_owned;
+
+  // turn requests to the controller: a step that is due, then the step's read and offers
+  assign scan_ctrl_busy  = (scan_state == ScanRead && scan_step_read) || scan_state == ScanOffer;
+  assign scan_ctrl_due   = host_scan_enable && scan_wait_done && !scan_ctrl_busy;
 
   // state
   always_ff @(posedge clk or negedge rst_n) begin

@@ -15,9 +15,14 @@ rtl/upd/kc_upd_rehash.sv
 rtl/upd/kc_upd_cmd.sv
 rtl/upd/kc_upd_txn.sv
 rtl/upd/kc_upd_aged.sv
+rtl/upd/kc_upd_ctrl_turn.sv
+rtl/upd/kc_upd_ctrl_disp.sv
+rtl/upd/kc_upd_ctrl_rcpt.sv
+rtl/upd/kc_upd_ctrl_em.sv
 rtl/upd/kc_upd_ctrl.sv
 rtl/chk/kc_upd_ctrl_chk.sv
 rtl/chk/kc_upd_txn_chk.sv
+rtl/chk/kc_upd_turn_chk.sv
 rtl/chk/kc_upd_em_chk.sv
 rtl/chk/kc_upd_rehash_chk.sv
 rtl/chk/kc_upd_bind.sv

@@ -14,6 +14,7 @@ module kc_upd_em_tb;
   localparam int WATCHDOG_CYCLES = 50000;
   localparam int POOL_NARROW = 500;
   localparam int POOL_WIDE = 500;
+  localparam int SCAN_PASS_STEPS = EM_BANKS * EM_ROWS + STASH_N;
 
   typedef struct {
     kc_em_hit_loc_t loc;
@@ -92,6 +93,8 @@ module kc_upd_em_tb;
 
   // aging scan stand-in
   logic scan_idle;
+  logic scan_due;
+  logic scan_busy;
   logic scan_valid;
   kc_em_hit_loc_t scan_loc;
   logic scan_ready;
@@ -99,6 +102,28 @@ module kc_upd_em_tb;
   bit scan_directed;
   bit aging_on;
   int unsigned aged_percent;
+  int unsigned scan_interval;
+  int unsigned scan_wait;
+  int unsigned scan_read;
+  bit scan_fresh;
+  int unsigned scan_steps;
+  int unsigned scan_step_cycle;
+
+  // share of the scan: longest command and rehash row, removal cycles, gaps between steps
+  bit share_on;
+  int unsigned share_clock;
+  int unsigned share_head;
+  int unsigned share_cmd_max;
+  int unsigned share_row_start;
+  bit share_row_on;
+  int unsigned share_row_max;
+  int unsigned share_removal;
+  int unsigned share_removal_total;
+  int unsigned share_first_step;
+  int unsigned share_last_step;
+  int unsigned share_gap_max;
+  int unsigned share_steps;
+  bit share_gaps_ok;
   kc_em_hit_loc_t aged_directed_q[$];
   tb_rng scan_rng;
   bit aged_quiet;
@@ -289,6 +314,8 @@ module kc_upd_em_tb;
       .upd_hitmem_move_wide  (),
       .upd_hitmem_move_guard (),
       .ctrl_scan_idle        (scan_idle),
+      .scan_ctrl_due         (scan_due),
+      .scan_ctrl_busy        (scan_busy),
       .scan_ctrl_aged_valid  (scan_valid),
       .scan_ctrl_aged_loc    (scan_loc),
       .ctrl_scan_aged_ready  (scan_ready),
@@ -418,30 +445,60 @@ module kc_upd_em_tb;
     end
   end
 
-  // aging scan stand-in: one offer at a time while the controller is idle, dropped if it goes busy
+  // aging scan stand-in: a step is due scan_interval cycles after the last one and waits for its turn,
+  // reads for two cycles and then offers at most one entry; an offer the controller leaves for other
+  // work is dropped
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      scan_due   <= 1'b0;
+      scan_busy  <= 1'b0;
       scan_valid <= 1'b0;
       scan_loc   <= '0;
       scan_directed = 1'b0;
-    end else if (scan_valid && scan_ready) begin
-      aged_take_model(scan_loc);
-      scan_valid <= 1'b0;
-    end else if (scan_valid && !scan_idle) begin
-      aged_drops++;
-      if (scan_directed) aged_directed_q.push_front(scan_loc);
-      scan_valid <= 1'b0;
-    end else if (!scan_valid && scan_idle) begin
-      kc_em_hit_loc_t loc;
-      loc = '0;
-      scan_directed = (aged_directed_q.size() > 0);
-      if (scan_directed) loc = aged_directed_q.pop_front();
-      else if (aging_on && scan_rng.chance(aged_percent)) loc = aged_pick();
-      if (loc.valid) begin
-        scan_valid <= 1'b1;
-        scan_loc   <= loc;
-        aged_offers++;
+      scan_wait = 0;
+      scan_read = 0;
+      scan_fresh = 1'b0;
+    end else begin
+      if (scan_wait > 0) scan_wait--;
+      if (scan_valid && scan_ready) begin
+        aged_take_model(scan_loc);
+        scan_valid <= 1'b0;
+        scan_busy  <= 1'b0;
+      end else if (scan_valid && !scan_idle) begin
+        aged_drops++;
+        if (scan_directed) aged_directed_q.push_front(scan_loc);
+        scan_valid <= 1'b0;
+        scan_busy  <= 1'b0;
+      end else if (scan_read > 0) begin
+        scan_fresh = scan_fresh && scan_idle;
+        scan_read--;
+        if (scan_read == 0) begin
+          kc_em_hit_loc_t loc;
+          loc = '0;
+          scan_directed = 1'b0;
+          if (scan_fresh) begin
+            scan_directed = (aged_directed_q.size() > 0);
+            if (scan_directed) loc = aged_directed_q.pop_front();
+            else if (aging_on && scan_rng.chance(aged_percent)) loc = aged_pick();
+          end
+          if (loc.valid) begin
+            scan_valid <= 1'b1;
+            scan_loc   <= loc;
+            aged_offers++;
+          end else begin
+            scan_busy <= 1'b0;
+          end
+        end
+      end else if (scan_due && scan_idle) begin
+        scan_steps++;
+        scan_step_cycle = cycle;
+        scan_busy  <= 1'b1;
+        scan_read  = 2;
+        scan_fresh = 1'b1;
+        scan_wait  = scan_interval;
       end
+      scan_due <= (aging_on || (aged_directed_q.size() > 0)) && (scan_wait == 0) && !scan_busy &&
+          !(scan_due && scan_idle);
     end
   end
 
@@ -2807,6 +2864,127 @@ module kc_upd_em_tb;
     return 1'b0;
   endfunction
 
+  // gaps between step starts against the bound, counted while share_on is set
+  always @(posedge clk) begin
+    if (rst_n && share_on) begin
+      share_clock++;
+      if (u_dut.cmd_ctrl_head) share_head = share_clock;
+      if (u_dut.cmd_release && (share_clock - share_head + 1 > share_cmd_max)) begin
+        share_cmd_max = share_clock - share_head + 1;
+      end
+      if (!u_dut.rehash_idle && !share_row_on) begin
+        share_row_on = 1'b1;
+        share_row_start = share_clock;
+      end else if (share_row_on && u_dut.rehash_idle && !u_dut.rehash_notice) begin
+        share_row_on = 1'b0;
+        if (share_clock - share_row_start > share_row_max) share_row_max = share_clock - share_row_start;
+      end
+      if (scan_valid && scan_ready) share_removal += 5;
+      if (u_dut.aged_q) share_removal++;
+      if (scan_due && scan_idle) begin
+        if (share_steps > 0) begin
+          int unsigned gap;
+          int unsigned bound;
+          gap   = share_clock - share_last_step;
+          bound = scan_interval + share_cmd_max + share_row_max + 8 + share_removal;
+          if (gap > share_gap_max) share_gap_max = gap;
+          if (gap > bound) begin
+            if (share_gaps_ok) begin
+              $display("SHARE [cycle %0d] %0d cycles between steps, bound %0d", cycle, gap, bound);
+            end
+            share_gaps_ok = 1'b0;
+          end
+        end else begin
+          share_first_step = share_clock;
+        end
+        share_removal_total += share_removal;
+        share_removal = 0;
+        share_last_step = share_clock;
+        share_steps++;
+      end
+    end
+  end
+
+  // one pass of the scan under back-to-back commands, and with rehashes running
+  task automatic share_pass(bit with_rehash);
+    int unsigned interval;
+    int unsigned bound;
+    int unsigned spent;
+    int unsigned rehashes;
+    int unsigned commands;
+    bit way;
+    tb_expect e;
+    wait_idle();
+    interval = with_rehash ? 3 : 12;
+    valid_percent = 100;
+    ready_percent = 100;
+    space_zero_percent = 0;
+    grant_percent = 100;
+    share_clock = 0;
+    share_head = 0;
+    share_cmd_max = 0;
+    share_row_max = 0;
+    share_row_on = 1'b0;
+    share_removal = 0;
+    share_removal_total = 0;
+    share_gap_max = 0;
+    share_steps = 0;
+    share_gaps_ok = 1'b1;
+    scan_interval = interval;
+    aged_percent = 3;
+    aging_on = 1'b1;
+    share_on = 1'b1;
+    rehashes = 0;
+    commands = 0;
+    way = 1'b0;
+
+    while (share_steps <= SCAN_PASS_STEPS) begin
+      int unsigned pick;
+      tb_key_t k;
+      if (with_rehash && !model.rh_active && !rehash_active && !u_dut.rehash_notice) begin
+        issue_sync(rehash_cmd(way, SEED_W'(stim_rng.next())), e);
+        check(e.code == RC_OK, "share: rehash accepted");
+        way = !way;
+        rehashes++;
+      end
+      pick = stim_rng.below(pool_key.size());
+      k = {pool_wide[pick], pool_key[pick]};
+      if (with_rehash && model.rh_paused && blocker_key(k)) begin
+        issue_sync(em_cmd(OP_EM_DELETE, k[EM_KEY_WIDE_W], k[EM_KEY_WIDE_W-1:0], '0), e);
+      end else if (stim_rng.chance(50)) begin
+        issue_sync(em_cmd(OP_EM_INSERT, pool_wide[pick], pool_key[pick], random_value()), e);
+      end else begin
+        issue_sync(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
+      end
+      commands++;
+      if (share_clock > SCAN_PASS_STEPS * 2000) begin
+        check(1'b0, "share: the scan made no pass");
+        break;
+      end
+    end
+    spent = share_last_step - share_first_step;
+    bound = SCAN_PASS_STEPS * (interval + share_cmd_max + share_row_max + 8) + share_removal_total;
+    $display(
+        "share%s: pass of %0d steps in %0d cycles, bound %0d (interval %0d, longest command %0d, longest row %0d, removal %0d), %0d commands, %0d rehashes, longest gap %0d",
+        with_rehash ? " with rehash" : "", SCAN_PASS_STEPS, spent, bound, interval, share_cmd_max,
+        share_row_max, share_removal_total, commands, rehashes, share_gap_max);
+    check(share_gaps_ok, "share: every step starts within its bound");
+    check(spent <= bound, "share: a pass completes within the bound");
+    check(!with_rehash || (rehashes >= 2), "share: rehashes ran during the pass");
+    aging_on = 1'b0;
+    wait_rcpt();
+    while (scan_valid || scan_busy || u_dut.aged_q) @(posedge clk);
+    share_on = 1'b0;
+    if (with_rehash) begin
+      while (model.rh_active || rehash_active) begin
+        rehash_traffic(1'b0);
+      end
+      wait_rehash_quiet();
+    end
+    wait_idle();
+    full_check(with_rehash ? "after the scan share with rehashes" : "after the scan share");
+  endtask
+
   // aged deletes from the scan stand-in, alone, between commands and next to errors
   task automatic phase_aging();
     tb_expect e;
@@ -3089,6 +3267,9 @@ module kc_upd_em_tb;
     scan_rng = new(SEED + 5);
     aging_on = 1'b0;
     aged_percent = 0;
+    scan_interval = 0;
+    scan_steps = 0;
+    share_on = 1'b0;
     aged_quiet = 1'b0;
     aged_prev = 1'b0;
     aged_rules_ok = 1'b1;
@@ -3161,10 +3342,12 @@ module kc_upd_em_tb;
     phase_poison();
     phase_poison_in_flight();
     phase_rehash();
+    share_pass(1'b1);
     phase_txn();
     phase_engines();
     phase_audit();
     phase_aging();
+    share_pass(1'b0);
 
     wait_idle();
     check(command_events == issued, $sformatf(

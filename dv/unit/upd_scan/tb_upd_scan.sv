@@ -9,6 +9,10 @@ module tb_upd_scan;
   localparam int ScanPosW = HitAddrW + 1;
   localparam int Rows = EM_BANKS * EM_ROWS;
   localparam int MaxFailPrints = 20;
+  localparam int PassSteps = Rows + STASH_N;
+  // a step starts within interval + longest work + StepSlack cycles of the previous one, plus removals and
+  // the cycles it waits for the bit store
+  localparam int StepSlack = 8;
 
   typedef logic [HitBitsW-1:0] bits_t;
 
@@ -35,6 +39,8 @@ module tb_upd_scan;
   logic           [ScanPosW-1:0] scan_host_cursor;
   logic           [        15:0] scan_host_passes;
   logic                          ctrl_scan_idle;
+  logic                          scan_ctrl_due;
+  logic                          scan_ctrl_busy;
   logic                          scan_ctrl_aged_valid;
   kc_em_hit_loc_t                scan_ctrl_aged_loc;
   logic                          ctrl_scan_aged_ready;
@@ -85,6 +91,8 @@ module tb_upd_scan;
       .scan_host_cursor    (scan_host_cursor),
       .scan_host_passes    (scan_host_passes),
       .ctrl_scan_idle      (ctrl_scan_idle),
+      .scan_ctrl_due       (scan_ctrl_due),
+      .scan_ctrl_busy      (scan_ctrl_busy),
       .scan_ctrl_aged_valid(scan_ctrl_aged_valid),
       .scan_ctrl_aged_loc  (scan_ctrl_aged_loc),
       .ctrl_scan_aged_ready(ctrl_scan_aged_ready),
@@ -95,6 +103,27 @@ module tb_upd_scan;
       .hitmem_scan_gnt     (hitmem_scan_gnt),
       .hitmem_scan_rvalid  (hitmem_scan_rvalid),
       .hitmem_scan_rdata   (hitmem_scan_rdata)
+  );
+
+  // the controller's turn arbiter, driven by the controller stand-in below
+  logic turn_boundary;
+  logic turn_waiting;
+  logic turn_other;
+  logic turn_quiet;
+  logic turn_hold;
+
+  kc_upd_ctrl_turn u_turn (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_turn_open    (1'b0),
+      .ctrl_turn_boundary(turn_boundary),
+      .ctrl_turn_waiting (turn_waiting),
+      .ctrl_turn_other   (turn_other),
+      .ctrl_turn_quiet   (turn_quiet),
+      .scan_ctrl_due     (scan_ctrl_due),
+      .scan_ctrl_busy    (scan_ctrl_busy),
+      .turn_ctrl_hold    (turn_hold),
+      .ctrl_scan_idle    (ctrl_scan_idle)
   );
 
   always #1 clk = ~clk;
@@ -116,6 +145,7 @@ module tb_upd_scan;
   int     offers = 0;
   int     peeks = 0;
   int     starved_cycles = 0;
+  int     saturated = 0;
 
   task automatic fail(input string msg);
     fails++;
@@ -129,9 +159,25 @@ module tb_upd_scan;
   int    cmd_percent = 2;
   int    accept_percent = 70;
 
-  // controller stand-in
+  // controller stand-in: commands and rehash rows are work of a random length, started at a boundary
   int    ctrl_busy = 0;
   logic  ctrl_take;
+  bit    cmd_pending = 0;
+  bit    back_to_back = 0;
+  bit    rehash_rows = 0;
+
+  // share measurement: longest command and row, removal and bit-store wait cycles since the last step
+  bit    share_on = 0;
+  bit    share_ok = 1;
+  int    share_cmd_max = 0;
+  int    share_row_max = 0;
+  int    share_extra = 0;
+  int    share_extra_total = 0;
+  longint share_last_step = -1;
+  int    share_gap_max = 0;
+  longint share_pass_mark[$];
+  logic  [15:0] share_passes_seen = '0;
+  int    share_pass_extra[$];
 
   // step in flight as the testbench sees it
   bit    step_busy = 0;
@@ -234,11 +280,7 @@ module tb_upd_scan;
     end
   endtask
 
-  // controller stand-in: idle or busy, takes an offer only while idle and starts other work only without one
-  always_comb begin
-    ctrl_scan_idle = (ctrl_busy == 0);
-    ctrl_scan_aged_ready = ctrl_take;
-  end
+  assign ctrl_scan_aged_ready = ctrl_take;
 
   task automatic close_step_offers();
     if (!offers_open) return;
@@ -269,6 +311,8 @@ module tb_upd_scan;
   task automatic run_cycle();
     int busy_next;
     bit cmd_start;
+    int cmd_len;
+    int row_len;
     @(negedge clk);
     limit = next_limit;
     host_scan_limit = 2'(next_limit);
@@ -276,15 +320,22 @@ module tb_upd_scan;
     host_scan_enable = next_enable;
     drive_requests();
 
+    // the controller takes an offer only while idle, and starts a command only outside the scan's turn
+    if (back_to_back || $urandom_range(99) < cmd_percent) cmd_pending = 1;
+    turn_boundary = (ctrl_busy == 0);
+    turn_waiting  = cmd_pending;
+    #0.1;
     ctrl_take = 1'b0;
     cmd_start = 0;
     if (ctrl_busy == 0) begin
-      if (scan_ctrl_aged_valid) begin
+      if (ctrl_scan_idle && scan_ctrl_aged_valid) begin
         if ($urandom_range(99) < accept_percent) ctrl_take = 1'b1;
-      end else if ($urandom_range(99) < cmd_percent) begin
+      end else if (cmd_pending && !turn_hold) begin
         cmd_start = 1;
       end
     end
+    turn_other = cmd_start;
+    turn_quiet = (ctrl_busy == 0) && !cmd_start && !ctrl_take;
 
     // a new window request may overtake one in flight
     host_scan_peek_valid = 1'b0;
@@ -304,7 +355,7 @@ module tb_upd_scan;
       peek_stash_q = host_scan_peek_stash;
     end
 
-    #0.4;
+    #0.3;
     if ($test$plusargs("trace") && cycle < 40)
       $display(
           "c%0d st=%0d req=%b age=%b gnt=%b rv=%b rd=%h val=%b rdy=%b idle=%b cand=%b own=%b loc=%0d hit=%b clr=%b",
@@ -393,12 +444,44 @@ module tb_upd_scan;
         step_expect[s] = (s == 0) ? model_stash[step_addr%STASH_N] : 3'b000;
       end else begin
         for (int s = 0; s < EM_SLOTS; s++) begin
+          if (scan_hitmem_age && model_row[step_addr][s] == 3'b110) saturated++;
           if (scan_hitmem_age) model_row[step_addr][s] = model_aged(model_row[step_addr][s]);
           step_expect[s] = model_row[step_addr][s];
         end
       end
     end
     model_requests();
+
+    // a step waits for the bit store while a lookup hit or a window read goes first
+    if (share_on) begin
+      if ((scan_hitmem_req && scan_hitmem_age && !hitmem_scan_gnt) ||
+          (scan_ctrl_due && ctrl_scan_idle && u_scan.scan_state inside {u_scan.ScanPeek, u_scan.ScanRead} &&
+           !u_scan.scan_step_read)) begin
+        share_extra++;
+      end
+      if (ctrl_take) share_extra += 4;
+      if (hitmem_scan_gnt && scan_hitmem_age) begin
+        if (share_last_step >= 0) begin
+          int gap;
+          int bound;
+          gap   = int'(cycle - share_last_step);
+          bound = next_interval + share_cmd_max + share_row_max + StepSlack + share_extra;
+          if (gap > share_gap_max) share_gap_max = gap;
+          if (gap > bound && share_ok) begin
+            fail($sformatf("%0d cycles between steps, bound %0d", gap, bound));
+            share_ok = 0;
+          end
+        end
+        share_extra_total += share_extra;
+        share_extra = 0;
+        share_last_step = cycle;
+      end
+      if (scan_host_passes != share_passes_seen) begin
+        share_passes_seen = scan_host_passes;
+        share_pass_mark.push_back(cycle);
+        share_pass_extra.push_back(share_extra_total);
+      end
+    end
 
     // offers; other work started before the first offer makes the scan drop the row
     busy_next = (ctrl_busy > 0) ? ctrl_busy - 1 : 0;
@@ -417,8 +500,15 @@ module tb_upd_scan;
         offered[scan_ctrl_aged_loc.slot] = 1;
       end
       busy_next = $urandom_range(3, 30);
+      if (share_on) share_extra += busy_next;
     end else if (cmd_start) begin
-      busy_next   = $urandom_range(1, 20);
+      // a row and the command that waits for it start at the same boundary
+      cmd_len = back_to_back ? $urandom_range(5, 40) : $urandom_range(1, 20);
+      row_len = rehash_rows ? $urandom_range(20, 120) : 0;
+      if (cmd_len > share_cmd_max) share_cmd_max = cmd_len;
+      if (row_len > share_row_max) share_row_max = row_len;
+      busy_next   = cmd_len + row_len;
+      cmd_pending = 0;
       offers_open = 0;
     end
 
@@ -496,6 +586,48 @@ module tb_upd_scan;
                next_limit, steps, fresh_steps, offers, scan_host_passes);
     end
 
+    // share of the scan: a pass under back-to-back commands, then with a rehash row before every command;
+    // limit 3 keeps every idle slot at age 3
+    for (int phase = 7; phase < 9; phase++) begin
+      longint spent;
+      longint bound;
+      int extra;
+      next_limit = 3;
+      next_interval = (phase == 7) ? 12 : 3;
+      hit_percent = 20;
+      clear_percent = 0;
+      accept_percent = 100;
+      back_to_back = 1;
+      rehash_rows = (phase == 8);
+      share_cmd_max = 0;
+      share_row_max = 0;
+      share_extra = 0;
+      share_extra_total = 0;
+      share_last_step = -1;
+      share_gap_max = 0;
+      share_pass_mark.delete();
+      share_pass_extra.delete();
+      share_on = 1;
+      share_passes_seen = scan_host_passes;
+      while (share_pass_mark.size() < 2 && cycle < 40_000_000) run_cycle();
+      share_on = 0;
+      if (share_pass_mark.size() < 2) begin
+        fail($sformatf("phase %0d: no whole pass under load", phase));
+      end else begin
+        spent = share_pass_mark[1] - share_pass_mark[0];
+        extra = share_pass_extra[1] - share_pass_extra[0];
+        bound = longint'(PassSteps) * (next_interval + share_cmd_max + share_row_max + StepSlack) + extra;
+        $display(
+            "phase %0d: pass in %0d cycles, bound %0d (interval %0d, longest command %0d, longest row %0d, removal and wait %0d), longest gap %0d",
+            phase, spent, bound, next_interval, share_cmd_max, share_row_max, extra, share_gap_max);
+        if (spent > bound) fail($sformatf("phase %0d: pass of %0d cycles over the bound", phase, spent));
+      end
+      back_to_back = 0;
+      rehash_rows = 0;
+      clear_percent = 3;
+    end
+    if (saturated < 10000) fail($sformatf("only %0d steps of a slot at age 3", saturated));
+
     // drain
     next_enable = 0;
     hit_percent = 0;
@@ -508,8 +640,8 @@ module tb_upd_scan;
     if (scan_host_passes < 16'd4) fail($sformatf("only %0d passes", scan_host_passes));
     if (offers == 0) fail("no offer taken");
     if (peeks == 0) fail("no window read");
-    $display("steps %0d, counted %0d, offers %0d, window reads %0d, passes %0d", steps,
-             fresh_steps, offers, peeks, scan_host_passes);
+    $display("steps %0d, counted %0d, offers %0d, window reads %0d, passes %0d, saturated %0d", steps,
+             fresh_steps, offers, peeks, scan_host_passes, saturated);
     if (fails != 0) begin
       $display("%0d failures", fails);
       $fatal(1, "scan test failed");
