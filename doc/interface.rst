@@ -2389,7 +2389,8 @@ transaction is open are not counted in *T*.
        from the start of the row to its boundary, including the notice that the row raises.
    * - *A*
      - For every offer taken in the pass, 4 cycles plus the cycles from the one in which the offer is taken to the one
-       in which the controller is idle again.
+       in which the controller is idle again. The scan offers every slot whose age has reached the limit, empty slots
+       included, and an offer without a removable entry ends after its row read (see `Removal`_).
    * - *H*
      - The cycles in which a step that holds its turn waits for the bit store, because a lookup hit or a window read
        goes first.

@@ -2957,7 +2957,7 @@ module kc_upd_em_tb;
         issue_sync(em_cmd(OP_EM_DELETE, pool_wide[pick], pool_key[pick], '0), e);
       end
       commands++;
-      if (share_clock > SCAN_PASS_STEPS * 2000) begin
+      if (share_clock > SCAN_PASS_STEPS * 600) begin
         check(1'b0, "share: the scan made no pass");
         break;
       end
