@@ -41,3 +41,5 @@ rtl/chk/kc_upd_em_move_chk.sv
 rtl/chk/kc_hit_bind.sv
 rtl/chk/kc_alpm_chk.sv
 rtl/chk/kc_alpm_bind.sv
+rtl/chk/kc_cover.sv
+rtl/chk/kc_cover_bind.sv
