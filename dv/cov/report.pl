@@ -43,14 +43,26 @@ for my $data (@ARGV) {
 }
 die "report.pl: no rtl line or branch points in the data\n" unless %points;
 
-# exclusions: file, line or first-last with an optional point kind (if, else, case, cond_then, ...), reason
+# exclusions: file, line or first-last with an optional point kind (if, else, case, cond_then, ...), reason;
+# or the word cover, a cover property's name or file:line, reason
 my $errors = 0;
 my @rules;
+my @cover_rules;
 if ($exclusions ne '') {
   open(my $in, '<', $exclusions) or die "report.pl: cannot read $exclusions: $!\n";
   while (my $text = <$in>) {
     chomp $text;
     next if $text =~ /^\s*(#|$)/;
+    if ($text =~ /^\s*cover\s/) {
+      my (undef, $which, $reason) = split ' ', $text, 3;
+      if (!defined $reason || $reason !~ /\S/) {
+        print "cover exclusion without a name and reason at $exclusions:$.\n";
+        ++$errors;
+        next;
+      }
+      push @cover_rules, { which => $which, reason => $reason, at => $., used => 0 };
+      next;
+    }
     my ($file, $range, $reason) = split ' ', $text, 3;
     my ($first, $last, $kind) = ($range // '') =~ /^(\d+)(?:-(\d+))?(?::(\w+))?$/;
     if (!defined $first || !defined $reason || $reason !~ /\S/) {
@@ -147,11 +159,31 @@ if ($uncovered_file ne '') {
 printf "%d uncovered points%s\n", scalar(@open), $uncovered_file ne '' ? " listed in $uncovered_file" : '';
 printf "%d points excluded by %d exclusions\n", $total{excluded} // 0, scalar(@rules);
 
-# cover properties of the checkers
+# cover properties of the checkers; one never hit must be listed with its reason, and a listed one must not be hit
 my @cover = sort { $a->{file} cmp $b->{file} || $a->{line} <=> $b->{line} } values %covers;
-my $missed = grep { $_->{count} == 0 } @cover;
-printf "cover points: %d of %d hit\n", @cover - $missed, scalar(@cover);
-printf "  %-20s %10d  %s:%d\n", $_->{name}, $_->{count}, $_->{file}, $_->{line} for @cover;
+for my $point (@cover) {
+  for my $rule (@cover_rules) {
+    next unless $rule->{which} eq $point->{name} || $rule->{which} eq "$point->{file}:$point->{line}";
+    $point->{reason} = $rule->{reason};
+    ++$rule->{used};
+    if ($point->{count} > 0) {
+      print "cover exclusion at $exclusions:$rule->{at} ($rule->{which}) was hit $point->{count} times\n";
+      ++$errors;
+    }
+  }
+}
+for my $rule (@cover_rules) {
+  next if $rule->{used};
+  print "cover exclusion at $exclusions:$rule->{at} ($rule->{which}) matches no cover property\n";
+  ++$errors;
+}
+my $missed = grep { $_->{count} == 0 && !defined $_->{reason} } @cover;
+my $listed = grep { $_->{count} == 0 && defined $_->{reason} } @cover;
+printf "cover points: %d of %d hit, %d listed with a reason\n", @cover - $missed - $listed, scalar(@cover), $listed;
+for my $point (@cover) {
+  my $note = $point->{count} > 0 ? '' : defined $point->{reason} ? '  (listed)' : '  (never hit)';
+  printf "  %-28s %10d  %s:%d%s\n", $point->{name}, $point->{count}, $point->{file}, $point->{line}, $note;
+}
 
 # verdict
 my $fail = $errors > 0;
@@ -161,7 +193,7 @@ for my $type ('line', 'branch') {
   $fail = 1;
 }
 if ($missed) {
-  print "cover points never hit: $missed\n";
+  print "cover points never hit and not listed: $missed\n";
   $fail = 1;
 }
 print $fail ? "coverage: FAIL\n" : "coverage: PASS\n";

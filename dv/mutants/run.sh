@@ -6,8 +6,10 @@ cd "$(dirname "$0")/../.."
 build=$(realpath -m "${1:-build/mutants}")
 jobs=${2:-4}
 # unit: rows caught by a unit testbench; top: rows caught by top-level tests, each of which needs its own harness
-# build; all: both
+# build; all: both. Row ids after the scope run only those rows.
 scope=${3:-all}
+shift $(($# < 3 ? $# : 3))
+only="$*"
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 known=dv/mutants/known_survivors.tsv
@@ -21,6 +23,7 @@ mutate_one() {
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl dv sw syn Makefile "$work"/
+  cp -r rtl "$work/gold_rtl"
 
   # the recorded line, or after edits above it the nearest line that still holds the old text
   local at
@@ -31,46 +34,76 @@ mutate_one() {
   OLD="$old" NEW="$new" LINE="$at" perl -i -pe 'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD});
     substr($_, $i, length($ENV{OLD})) = $ENV{NEW} if $i >= 0 }' "$work/$file"
 
-  local target cmd
+  local target cmd jobs=2
+  local wrap=()
   case "$test" in
     unit_upd_em_row1) target=build/unit_upd_em_row1/Vtb_upd_em ;;
     unit_*) target=build/$test/Vtb_${test#unit_} ;;
     *) target=build/tb/Vkc_alpm ;;
   esac
   cmd="$target +verilator+rand+reset+2 +verilator+seed+1"
-  case "$test" in unit_*) ;; *) cmd="$cmd +test=$test +seed=1 +first_fail=1" ;; esac
+  case "$test" in
+    unit_*) ;;
+    *)
+      cmd="$cmd +test=$test +seed=1 +first_fail=1"
+      jobs=4
+      # HARNESS_LOCK is a command that holds a machine-wide slot for a harness build while it runs
+      [ -n "${HARNESS_LOCK:-}" ] && read -r -a wrap <<<"$HARNESS_LOCK"
+      ;;
+  esac
+  if command -v ccache >/dev/null; then
+    wrap+=(env OBJCACHE=ccache CCACHE_DIR="${CCACHE_DIR:-$build/ccache}" CCACHE_BASEDIR="$work")
+  fi
 
-  if ! (cd "$work" && OBJCACHE=ccache CCACHE_DIR="$build/ccache" CCACHE_BASEDIR="$work" \
-    make -s BUILD=build JOBS=2 TB_OPT=-O0 "$target" >build.log 2>&1); then
+  if ! (cd "$work" && "${wrap[@]}" make -s BUILD=build JOBS=$jobs TB_OPT=-O0 "$target" >build.log 2>&1); then
     echo "$id NOBUILD"
     return
   fi
   # a wall-clock time-out is not a kill; the testbench's cycle watchdog is
   (cd "$work" && timeout 900 $cmd >run.log 2>&1)
-  case $? in
-    0) echo "$id SURVIVED" ;;
-    124) echo "$id TIMEOUT" ;;
-    *) echo "$id KILLED" ;;
-  esac
+  local rc=$?
   rm -rf "$work/build"
+  case $rc in
+    0) ;;
+    124) echo "$id TIMEOUT"; return ;;
+    *) echo "$id KILLED"; return ;;
+  esac
+
+  # a survivor with an equivalence proof is judged by the proof, which compares gold_rtl with the mutated rtl
+  local proof=dv/mutants/equiv/$id.ys
+  if [ ! -f "$proof" ]; then
+    echo "$id SURVIVED"
+    return
+  fi
+  if (cd "$work" && timeout 1800 yosys -q -l equiv.log "$proof" >/dev/null 2>&1); then
+    echo "$id EQUIVALENT"
+  else
+    echo "$id SURVIVED"
+  fi
 }
 export -f mutate_one
 
 [ -s "$table" ] || { echo "no mutant table"; exit 1; }
 case "$scope" in unit | top | all) ;; *) echo "unknown scope: $scope"; exit 1 ;; esac
 select_rows() {
-  awk -F'\t' -v scope="$scope" '$1 ~ /^M[0-9]+$/ {
+  awk -F'\t' -v scope="$scope" -v only=" $only " '$1 ~ /^M[0-9]+$/ {
     unit = ($8 ~ /^unit_/)
+    if (only != "  " && index(only, " " $1 " ") == 0) next
     if (scope == "all" || (scope == "unit" && unit) || (scope == "top" && !unit)) print $1 }' "$table"
 }
 select_rows |
   xargs -P "$jobs" -I{} bash -c 'mutate_one "$0" "$1"' "$build" {} | sort >"$build/summary"
 
 killed=0
+equivalent=0
 bad=0
 while read -r id verdict; do
   case "$verdict" in
     KILLED) killed=$((killed + 1)) ;;
+    EQUIVALENT)
+      equivalent=$((equivalent + 1))
+      echo "$id survived, proved equivalent"
+      ;;
     SURVIVED)
       if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
         echo "$id survived, waived"
@@ -89,5 +122,5 @@ while read -r id verdict; do
 done <"$build/summary"
 rows=$(select_rows | wc -l)
 [ "$rows" -gt 0 ] || { echo "no mutant in scope $scope"; exit 1; }
-echo "mutants ($scope): $rows run, $killed killed"
+echo "mutants ($scope): $rows run, $killed killed, $equivalent proved equivalent"
 [ "$bad" -eq 0 ] && [ "$(wc -l <"$build/summary")" -eq "$rows" ]
