@@ -161,83 +161,170 @@ Protocol models
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn by ``dv/mutants/draw.sh`` with ``shuf``
-from the units' RTL, half of them on control lines, each with the tests that must catch it. ``make mutants`` applies
-each fault that a unit testbench must catch to a copy of the tree, builds it and runs its tests there, and this is
-the set that CI runs. ``make mutants-top`` does the same for the faults that only top-level tests catch. Each of those
-needs its own build of the top-level harness, about 20 minutes of compilation on eight cores, so they run outside
-CI. A fault that builds and is not caught, or whose run passes its wall-clock limit, fails the target unless
-``dv/mutants/waivers.tsv`` waives it with a reason or ``dv/mutants/known_survivors.tsv`` lists it as a known issue.
-A build that fails is never counted as caught. Rows are never redrawn. Later draws only add rows for units whose
-tests have just started to pass.
+``dv/mutants/mutants.tsv`` lists deliberate test bugs. Each row is a one-line fault drawn by ``dv/mutants/draw.sh``
+with ``shuf`` from the RTL of one unit of ``dv/mutants/units.tsv``, half of them on control lines, with the tests
+that must catch it. ``dv/mutants/run.sh`` applies a fault to a copy of the tree, builds the simulator its tests
+need there and runs them. The product tree is never changed.
+
+``make mutants`` runs the rows that a unit testbench must catch, and this is the set that CI runs. ``make
+mutants-top`` runs the rows that only top-level tests catch. Each of those needs its own build of the top-level
+harness, so they run outside CI, and a build of the harness must hold one of the machine's harness build slots. The
+script wraps each harness build in the command given by the ``HARNESS_LOCK`` environment variable, for example
+``HARNESS_LOCK=<slot command> make JOBS=3 mutants-top``, which runs two rows at a time. Row ids given after the scope
+(``bash dv/mutants/run.sh build/mutants 1 unit M42 M43``) run only those rows.
+
+A row is judged as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - ``KILLED``
+     - A test of the row failed.
+   * - ``SURVIVED``
+     - Every test passed. This fails the target unless ``dv/mutants/waivers.tsv`` waives the row with its reason or
+       ``dv/mutants/known_survivors.tsv`` lists it as a known issue.
+   * - ``EQUIVALENT``
+     - Every test passed and the equivalence proof ``dv/mutants/equiv/<id>.ys`` of the row succeeded on the mutated
+       copy.
+   * - ``TIMEOUT``
+     - The run passed its wall-clock limit of 15 minutes. This is never counted as a kill, since the testbench's
+       own cycle watchdog is what catches a hang.
+   * - ``NOBUILD``
+     - The copy did not build. This is never counted as a kill. The row leaves the table.
+   * - ``GONE``
+     - The recorded text is no longer in the file. The row leaves the table.
+
+A proof in ``dv/mutants/equiv`` is a Yosys script that run.sh starts in the mutated copy, beside an untouched copy
+of the RTL in ``gold_rtl``. For a fault in combinational code the script matches the two copies of the module net by
+net and proves every match with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. For the reset value of a flop
+that is written before it is read, the script builds a miter of the two copies (``kc_upd_scan_miter.sv``) that
+asserts equal outputs, equal values of every other register and equal values of the mutated flop wherever it is
+read, and proves the assertions by temporal induction from reset. The scripts of M18, M38 and M52 were also run
+against a fault that changes behaviour, and each fails on it.
+
+Rows are never redrawn and ids are never reused. A later draw only adds rows for units that have none, and the
+table is committed before any of the new rows is run.
+
+Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge and L1 default parts, the ACL lanes,
+merge and overflow array, and the resolver merge. Nine of the 17 are on control lines.
+
+The rows that earlier releases could not settle are judged as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Row
+     - Verdict
+     - Reason
+   * - M11
+     - Proved equivalent
+     - ``M11.ys``. The extra iteration of the request loop writes past the eight banks, so no request changes.
+   * - M18
+     - Proved equivalent
+     - ``M18.ys``. The two extra iterations read above the four slots of the mask and are overwritten by the first
+       set bit below them.
+   * - M38
+     - Proved equivalent
+     - ``M38.ys``. ``scan_fresh`` is set by the grant of every step before a step read uses it.
+   * - M19
+     - Waived
+     - ``add_lane`` is a port of ``kc_upd_em_plan``, so the module alone is not equivalent. It is read only for a
+       plan that follows a decision, and every decision loads it.
+   * - M41
+     - Waived
+     - ``hit_wr_scan`` drives ``hitmem_scan_rvalid`` in reset and in the first cycle after it. The scan shares the
+       reset and reads the flag only in ``ScanRead``, which it cannot reach before a grant.
 
 Coverage
 --------
 
-``make coverage`` builds the top-level harness and the unit testbenches again with Verilator line and branch
-coverage and with the cover properties of the checkers (``--coverage-line --coverage-user``, no toggle coverage).
-It runs the cases of ``make test`` through ``dv/run_tests.sh``, each into its own data file, merges the files with
-``verilator_coverage`` and reports every module under ``rtl/``. The checkers in ``rtl/chk`` and the testbenches are
-not counted. Results are placed in ``$(BUILD)/coverage``: the merged data ``merged.dat`` and its lcov form
-``merged.info``, annotated sources in ``annotate/``, the report ``report.txt`` and the uncovered points with their
-source lines in ``uncovered.txt``.
+The CI simulators are built with Verilator line and branch coverage and with the cover properties of the checkers
+(``COV_FLAGS`` in ``dv/cov/coverage.mk``: ``--coverage-line --coverage-user``, no toggle coverage). Every run of
+``make test`` writes its own data file into ``$(BUILD)/cov/data``. ``make coverage`` builds nothing. It merges every
+``.dat`` file of that folder (``COV_DATA`` names another) with ``verilator_coverage`` and places the results in
+``$(BUILD)/cov``.
 
-The figures count Verilator's coverage points. A line point stands for one block of procedural statements or one
-case item, and a branch point for one arm of an ``if`` or of a conditional operator. Continuous assignments carry no
-points. A point is covered when any run of any build reaches it, so the unit testbenches and the parameterizations of
-a module add up. The target fails when lines or branches fall below 90 %, when a cover property is never hit, when
-a run fails, or when an exclusion matches no point or a point that was reached.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - File
+     - Contents
+   * - ``merged.dat``
+     - All runs merged, in Verilator's format
+   * - ``merged.info``
+     - The same data in lcov form
+   * - ``annotate/``
+     - Annotated sources
+   * - ``report.txt``
+     - Lines and branches per module, the verdict and the count of every cover property
+   * - ``uncovered.txt``
+     - Every point not reached and not excluded, with its source line
+
+The upd_em testbench ends with a DPI call of ``exit``, which never returns to the main that Verilator generates, so
+its coverage build must use the main in ``dv/cov/kc_cov_main.cpp`` (``COV_UNIT_FLAGS``), which writes the data at
+exit.
+
+The figures count Verilator's coverage points of every module under ``rtl/``. The checkers in ``rtl/chk`` and the
+testbenches are not counted. A line point stands for one block of procedural statements or one case item, and a
+branch point for one arm of an ``if`` or of a conditional operator. Continuous assignments carry no points. A point
+is covered when any run of any build reaches it, so the unit testbenches and the parameterizations of a module add
+up. The target fails when the folder holds no data file, when lines or branches fall below 90 %, when a cover
+property is never hit and not listed, or when an exclusion matches nothing or matches a point that was reached.
 
 ``dv/cov/exclusions`` lists code that cannot run, each entry with its file, line or line range, optionally the kind
 of point (such as ``cond_else``) and the reason. It holds constant functions that run only during elaboration, arms
 fixed by a parameter or by an input tied off in the only instance, and defaults of full state cases. The entries for
-tied-off inputs must be removed when the feature behind them is built. Note that Verilator never counts a case item
-whose only statement is a ``return``, so the items of ``settle_state`` in ``kc_em_stash`` show as uncovered although
-they run.
+tied-off inputs must be removed when the feature behind them is built. Lines that start with ``cover`` list a cover
+property, by name or by ``file:line``, that no run can reach, with the reason. Note that Verilator never counts a
+case item whose only statement is a ``return``, so the items of ``settle_state`` in ``kc_em_stash`` show as
+uncovered although they run.
 
-The last measurement, with 27 points excluded, gave the figures below. Every module not listed reaches 100 % of its
-lines and branches.
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are the cover properties of ``rtl/chk/kc_cover.sv``, bound at the top by
+``rtl/chk/kc_cover_bind.sv``. The module carries the width and family bits of each lookup from the key builder to
+the result port, and its assertion ``a_cover_line_aligned`` checks that this delay line stays in step with
+``res_valid``. The other checkers add their own cover properties to the same report.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 30 70
 
-   * - Module
-     - Lines
-     - Branches
-     - Open points
-   * - ``kc_em_lkp``
-     - 100 % (27/27)
-     - 98.1 % (51/52)
-     - Lookup during a rehash
-   * - ``kc_em_stash``
-     - 85.0 % (17/20)
-     - 100 % (15/15)
-     - ``return`` case items
-   * - ``kc_host_regs``
-     - 95.7 % (89/93)
-     - 95.6 % (65/68)
-     - Unmapped addresses, register reads
-   * - ``kc_tmem``
-     - 100 % (15/15)
-     - 90.9 % (20/22)
-     - ECC count saturation
-   * - ``kc_upd_ctrl``
-     - 98.6 % (68/69)
-     - 98.2 % (112/114)
-     - Settle held by the bank
-   * - ``kc_upd_em_seq``
-     - 100 % (39/39)
-     - 98.7 % (77/78)
-     - Bound clamp
-   * - ``kc_upd_rehash``
-     - 92.4 % (73/79)
-     - 95.2 % (80/84)
-     - Rehash undo
-   * - Total
-     - 97.7 % (583/597)
-     - 98.4 % (796/809)
-     - 13 branches, 14 lines
+   * - Properties
+     - Event
+   * - ``c_lpm_*_ipv4``, ``c_lpm_*_ipv6``
+     - The LPM answer at the result port comes from a route (``route``), a pivot default (``pivot_default``), an L1
+       default, a VRF default or is a miss, for each family.
+   * - ``c_acl_bank_*``, ``c_acl_overflow_*``
+     - The ACL winner is a bank lane or the overflow array, for 160- and 320-bit keys.
+   * - ``c_acl_tie_lanes``, ``c_acl_tie_bank_overflow``
+     - Two hitting lanes, or the bank winner and the overflow winner, have equal priority, so the rule ID decides.
+   * - ``c_em_bucket_*``, ``c_em_stash_*``
+     - An EM hit in a bucket or in the stash, for 72- and 144-bit keys.
+   * - ``c_chain_*``, ``c_rollback_*``
+     - A cuckoo chain is placed after one, two, more than two moves, exactly ``CUCKOO_BOUND`` moves or 64 moves. A
+       rollback starts at the bound, or short of it because no entry can be moved.
+   * - ``c_txn_rows_*``, ``c_txn_abort_rows``
+     - A commit settles 1, 2 to 16, 17 to 255 or all 256 log rows. An abort undoes at least one row.
+       ``TXN_TOO_LARGE`` is counted with the receipts.
+   * - ``c_rcpt_*``
+     - Each of the nine receipt codes is sent.
+   * - ``c_err_lookup_*``, ``c_err_settle_*``, ``c_err_abort_*``
+     - An uncorrectable word of the EM, L2, L3, VRF or ACL table is read by a lookup, by a settle walk or by an
+       abort walk.
+   * - ``c_res_*``
+     - Each precedence case of the resolver: deny and trap over a forwarding answer, a redirect over EM and over
+       LPM, EM first, LPM over EM, EM alone, fallback to LPM after an EM miss and no fallback, LPM after an
+       uncorrectable EM slot, LPM with EM disabled, a permit with no forwarding answer, no answer at all, and a
+       lookup during the init sweep.
 
-Ten of the eleven cover properties are hit. ``c_settle_wait_bank`` in ``kc_upd_em_chk`` is not, which matches the
-uncovered settle wait in ``kc_upd_ctrl``.
+No merged measurement of this release has been taken yet, so neither the module figures nor the counts of the
+cover properties are given here. The first run of ``make coverage`` on the data of a full ``make test`` gives both
+in ``report.txt``. Cover properties that it reports as never hit must be closed by a test or listed in
+``dv/cov/exclusions`` with their reason.
