@@ -209,7 +209,9 @@ Rows are never redrawn and ids are never reused. A later draw only adds rows for
 table is committed before any of the new rows is run.
 
 Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge and L1 default parts, the ACL lanes,
-merge and overflow array, and the resolver merge. Nine of the 17 are on control lines.
+merge and overflow array, and the resolver merge. Nine of the 17 are on control lines. M42 has been run and is
+killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M52 has an equivalence proof. The other new
+rows have not been run yet.
 
 The rows that earlier releases could not settle are judged as follows.
 
