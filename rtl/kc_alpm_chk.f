@@ -43,3 +43,5 @@ rtl/chk/kc_acl_ovf_win_chk.sv
 rtl/chk/kc_hit_bind.sv
 rtl/chk/kc_alpm_chk.sv
 rtl/chk/kc_alpm_bind.sv
+rtl/chk/kc_cover.sv
+rtl/chk/kc_cover_bind.sv

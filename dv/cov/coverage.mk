@@ -1,10 +1,13 @@
-# line, branch and cover-property coverage of the runs of make test, whose simulators carry the counters
-COV_MIN ?= 90
+# line, branch and cover-property coverage of the ci runs. make test builds its simulators with COVERAGE and every
+# run writes its own data file into COV_DATA, so this target only merges and reports; without that data it runs
+# make test first.
+COV_DIR  := $(BUILD)/cov
+COV_DATA ?= $(COV_DIR)/data
+COV_MIN  ?= 90
 
 .PHONY: coverage
 
-# the data of an earlier make test in this build folder is used; without it the tests run first
 coverage:
-	@test -n "$(strip $(COVERAGE))" || { echo "coverage: the simulators were built without COVERAGE"; exit 1; }
-	@[ -s $(BUILD)/logs/ci/summary ] && [ -d $(BUILD)/cov/data ] || $(MAKE) --no-print-directory test
-	bash dv/cov/report.sh $(BUILD)/cov $(COV_MIN)
+	@test -n "$(strip $(COVERAGE))" || { echo "coverage: the simulators are built without COVERAGE"; exit 1; }
+	@[ -s $(BUILD)/logs/ci/summary ] && [ -d $(COV_DATA) ] || $(MAKE) --no-print-directory test
+	bash dv/cov/run.sh $(COV_DATA) $(COV_DIR) $(COV_MIN)
