@@ -18,7 +18,7 @@ TB_SRC    := $(wildcard dv/tb/*.cpp) dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
-.PHONY: all lint test elab model mutants mutants-top mutants-draw alpm-policy targets lpm-fill-top clean
+.PHONY: all lint test elab model mutants mutants-top mutants-pending mutants-draw alpm-policy targets lpm-fill-top clean
 
 all: lint test elab
 
@@ -120,6 +120,10 @@ mutants:
 
 mutants-top:
 	bash dv/mutants/run.sh $(BUILD)/mutants-top $$(( ($(JOBS) + 1) / 2 )) top
+
+# rows drawn but not yet run once
+mutants-pending:
+	bash dv/mutants/run.sh $(BUILD)/mutants-pending $$(( ($(JOBS) + 1) / 2 )) pending
 
 mutants-draw:
 	bash dv/mutants/draw.sh

@@ -6,13 +6,15 @@ cd "$(dirname "$0")/../.."
 build=$(realpath -m "${1:-build/mutants}")
 jobs=${2:-4}
 # unit: rows caught by a unit testbench; top: rows caught by top-level tests, each of which needs its own harness
-# build; all: both. Row ids after the scope run only those rows.
+# build; all: both; pending: the rows of pending.tsv, drawn but not yet run once, which the other scopes leave out.
+# Row ids after the scope run only those rows.
 scope=${3:-all}
 shift $(($# < 3 ? $# : 3))
 only="$*"
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 known=dv/mutants/known_survivors.tsv
+pending=dv/mutants/pending.tsv
 mkdir -p "$build"
 
 mutate_one() {
@@ -84,11 +86,15 @@ mutate_one() {
 export -f mutate_one
 
 [ -s "$table" ] || { echo "no mutant table"; exit 1; }
-case "$scope" in unit | top | all) ;; *) echo "unknown scope: $scope"; exit 1 ;; esac
+case "$scope" in unit | top | all | pending) ;; *) echo "unknown scope: $scope"; exit 1 ;; esac
+pending_ids=" $(awk -F'\t' '$1 ~ /^M[0-9]+$/ { printf "%s ", $1 }' "$pending" 2>/dev/null)"
 select_rows() {
-  awk -F'\t' -v scope="$scope" -v only=" $only " '$1 ~ /^M[0-9]+$/ {
+  awk -F'\t' -v scope="$scope" -v only=" $only " -v pending="$pending_ids" '$1 ~ /^M[0-9]+$/ {
     unit = ($8 ~ /^unit_/)
+    waiting = index(pending, " " $1 " ") > 0
     if (only != "  " && index(only, " " $1 " ") == 0) next
+    if (scope == "pending") { if (waiting) print $1; next }
+    if (waiting) next
     if (scope == "all" || (scope == "unit" && unit) || (scope == "top" && !unit)) print $1 }' "$table"
 }
 select_rows |
@@ -123,4 +129,6 @@ done <"$build/summary"
 rows=$(select_rows | wc -l)
 [ "$rows" -gt 0 ] || { echo "no mutant in scope $scope"; exit 1; }
 echo "mutants ($scope): $rows run, $killed killed, $equivalent proved equivalent"
+[ "$scope" = pending ] || [ "$pending_ids" = " " ] ||
+  echo "rows drawn but not yet run once, left out (dv/mutants/pending.tsv):$pending_ids"
 [ "$bad" -eq 0 ] && [ "$(wc -l <"$build/summary")" -eq "$rows" ]
