@@ -1761,6 +1761,9 @@ uint8_t Model::split_command(const std::vector<uint64_t>& beats, const Receipt* 
     ++unpredicted_.split_full;
     return kTableFull;
   }
+  // a move that evacuates live buckets swaps their pivots in a commit of its own; the route set is unchanged, so
+  // the model takes the commit from the receipt
+  if (seen && seen->code == kOk && !txn_.open && seen->epoch == uint16_t(epoch() + 1) && !dry_) txn_.changed = true;
   if (!dry_) split_ = row;
   return kOk;
 }
@@ -1823,6 +1826,12 @@ void Model::settle_txn_rows() {
 }
 
 // the open changes become the next epoch, or vanish when there are none
+void Model::empty_commit() {
+  if (txn_.open) throw std::logic_error("empty commit inside a transaction");
+  txn_.changed = true;
+  close_epoch();
+}
+
 void Model::close_epoch() {
   if (txn_.changed) {
     ++current_;

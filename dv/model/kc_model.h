@@ -307,6 +307,8 @@ class Model {
   // longest match at the committed epoch: length -1 on a miss
   Route lpm_lookup(bool ipv6, uint16_t vrf, uint64_t address) const;
   void retire_before(uint16_t epoch);
+  // a commit that the block makes on its own and that changes no table content the model holds
+  void empty_commit();
   size_t em_count() const { return count_; }
   // counts of the settled rows of the stamped epoch
   std::pair<int, int> lookup_ecc_counts(const Pv& pv, int profile_index, uint16_t epoch) const;

@@ -233,6 +233,8 @@ class Scoreboard {
   std::function<bool(const std::vector<uint64_t>&, kc::Receipt&, std::vector<TailBeat>&)> extra_command;
   // every command is taken with its receipt, in the order of the receipts
   bool defer_commands = false;
+  // the block's receipt header while extra_command resolves a deferred command, else null
+  const kc::Receipt* resolving() const { return resolving_; }
   // epochs a result may carry beyond those of the commands sent, for commits the block makes on its own
   uint32_t epoch_slack = 0;
   // beats after the header of the receipts taken so far, by receipt index
@@ -320,7 +322,10 @@ class Scoreboard {
   kc::Receipt run_command(const std::vector<uint64_t>& beats, const kc::Receipt* seen, std::vector<TailBeat>& tail) {
     tail.clear();
     kc::Receipt want;
-    if (extra_command && extra_command(beats, want, tail)) return want;
+    resolving_ = seen;
+    const bool taken = extra_command && extra_command(beats, want, tail);
+    resolving_ = nullptr;
+    if (taken) return want;
     return model_.command(beats, seen);
   }
 
@@ -635,6 +640,7 @@ class Scoreboard {
   }
 
   kc::Model& model_;
+  const kc::Receipt* resolving_ = nullptr;
   std::deque<InFlight> in_flight_;
   std::deque<Expected> expected_;
   std::deque<ConfigWrite> config_log_;
