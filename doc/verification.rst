@@ -36,7 +36,8 @@ accepts what the block reports, within these rules:
 * ``lpm_source`` must be 4 exactly when the winning route has length 0, and may be 1, 2 or 3 otherwise.
   ``fwd_source`` must follow the reported value.
 * ``TABLE_FULL`` of an LPM command or of ``SET_SPLIT`` is taken from the receipt, and the model leaves its table
-  and split unchanged. ``TXN_TOO_LARGE`` of an LPM route command is taken where its bucket rows could exceed the
+  and split unchanged. A ``SET_SPLIT`` answered ``OK`` one epoch above the committed one has moved live
+  buckets in a commit of its own, which the model then makes with no change to its routes. ``TXN_TOO_LARGE`` of an LPM route command is taken where its bucket rows could exceed the
   free rows of the log. A VRF default needs exactly one row, once per transaction.
 * Every such receipt is counted, and the tests whose tables are small fail when the count is not zero.
 
@@ -124,6 +125,28 @@ Top-level tests
    * - ``lpm_update_rate``
      - 10,000 route inserts and deletes with lookups in 75 % of cycles. It prints its cycle count and fails above
        4,000,000 cycles.
+   * - ``aging_commands``
+     - Never-hit static entries read through the hit window over five quiet passes (ages 0 to 3, then 3 again), then
+       idle entries a few dozen steps ahead of the scan at limit 1 while commands arrive with no gap. The scan must
+       keep the share stated at the top of the test, and each idle entry must be removed within it.
+   * - ``aging_rehash``
+     - The same share while a rehash of way A runs its rows, with idle entries at the end of bank 0, which the rehash
+       reaches last. They must be removed before the rehash ends.
+   * - ``hit_port_hold``
+     - A 144-bit insert that compacts a row while a missing key reads another row of that sub-bank in every cycle
+       but those of sparse lookups of the moved entry, so that the row write waits past the 22-cycle hit guard. The
+       hit and age bits of the row must show the moved entry hit and the new key's slots clear.
+   * - ``lpm_set_split_churn``
+     - Ten ``SET_SPLIT`` moves between rows 1,024 and 5,600 with about 600 routes of both families in 96 VRFs and
+       lookups in every cycle. A move may be refused only when a family has more routes than the buckets left to it.
+   * - ``audit_live_counts``
+     - Check-only audits of L2, L3 and the VRF defaults after inserts that split buckets, deletes that merge and free
+       them, and a withdrawn VRF. L3 and VRF results must equal the model's digest of its routes, and the L2 live
+       count the number of pivots of the allocation policy (``dv/alpm/alpm_alloc.h``) run beside the block.
+   * - ``audit_repair``
+     - An uncorrectable L3 slot under a route that is the default of a split pivot, and an uncorrectable L2 pivot,
+       each cleared by a scrubbing audit. The route set then lacks the lost routes, no lookup forwards through a
+       copied default, and both families take the routes again.
 
 Planned tests
 -------------
@@ -132,10 +155,16 @@ These cases wait for the parts that later releases add. Each one checks a rule o
 :doc:`design_review`.
 
 * A fill run that starts after heavy route deletion in another VRF (R2-1). Today it runs in the allocator model only.
-* An audit that clears an uncorrectable route slot whose route was copied into pivot defaults, then a delete of that
-  route and lookups across its range (R2-3).
 * ACL layouts of unequal groups, such as 15 groups of 200 rules and one of 1,096 (R2-4).
 * LPM fill at the capacity target with lookups, and ACL fill to 4,096 rules, at the top level.
+
+Long runs
+---------
+
+``em_fill_top_72``, ``em_fill_top_144`` and ``em_fill_top_mix`` fill the EM table at the top level with random keys
+of one width or an even mix, in transactions of 128 inserts, while lookups take at least 75 % of cycles. Each stops
+at the first failed insert, prints the load factor (bucket slots used over 32,768) at that point and fails below
+90 %. They are not in ``top.list`` and are run by name.
 
 Unit testbenches
 ----------------
