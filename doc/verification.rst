@@ -162,7 +162,7 @@ Long runs
 ---------
 
 ``em_fill_top_72``, ``em_fill_top_144`` and ``em_fill_top_mix`` fill the EM table at the top level with random keys
-of one width or an even mix, in transactions of 128 inserts, while lookups take at least 75 % of cycles. Each stops
+of one width or an even mix, one insert per transaction, while lookups take at least 75 % of cycles. Each stops
 at the first failed insert, prints the load factor (bucket slots used over 32,768) at that point and fails below
 90 %. They are not in ``top.list`` and are run by name.
 

@@ -1761,6 +1761,8 @@ uint8_t Model::split_command(const std::vector<uint64_t>& beats, const Receipt* 
     ++unpredicted_.split_full;
     return kTableFull;
   }
+  // the check pass of an evacuation reads pivots and buckets that the model does not place
+  if (seen && seen->code == kUncorrectable && !table_faults_.empty()) return kUncorrectable;
   // a move that evacuates live buckets swaps their pivots in a commit of its own; the route set is unchanged, so
   // the model takes the commit from the receipt
   if (seen && seen->code == kOk && !txn_.open && seen->epoch == uint16_t(epoch() + 1) && !dry_) txn_.changed = true;

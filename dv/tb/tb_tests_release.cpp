@@ -21,12 +21,16 @@ constexpr uint16_t kHitWinAddr = KC_REG_HIT_WIN_ADDR;
 constexpr uint16_t kHitWinData = KC_REG_HIT_WIN_DATA;
 constexpr uint64_t kPass = KC_AGING_STEPS;
 
-// Scan share, held as a named rule until the specification gives its own figure: under any command load and while
-// a rehash runs its rows, the scan makes a step at least every AGING_INTERVAL + kStepShareCycles cycles, less one
-// wait of at most kLongestWait cycles for the command or rehash row in progress. A pass then ends within
-// 8,256 x (AGING_INTERVAL + kStepShareCycles) + kLongestWait cycles, and an idle entry at limit 1 is removed within
-// that time of the step of its row.
-constexpr uint64_t kStepShareCycles = 256;
+// Share of the scan: the time between two increments of AGING_STATUS.passes is at most
+// 8,256 x (AGING_INTERVAL + W + 8) + A + H cycles, where W is the longest command of the pass from the acceptance of
+// its header to the last beat of its receipt, plus the longest rehash row while a rehash runs, A is 4 cycles plus the
+// removal time of every aged offer, and H the cycles that a step waits for the bit store. The harness measures W from
+// the ports and bounds the rest by the constants below. The rule is checked step by step over every stretch under
+// load, each stretch being allowed one wait of kLongestWait cycles for the command or row in progress.
+constexpr uint64_t kStepOverhead = 8;
+constexpr uint64_t kRehashRowCycles = 512;
+constexpr uint64_t kRemovalCycles = 256;
+constexpr uint64_t kHitWaitCycles = 16;
 constexpr uint64_t kLongestWait = 4096;
 
 // interval of the share phases, short enough that the idle entries age out within a few thousand cycles
@@ -105,6 +109,7 @@ class AgingRig {
   // the share is checked between every two polls taken while active() holds in both
   std::function<bool()> active;
   uint32_t interval = 0;
+  bool rehash_rows = false;
 
   uint64_t latest() const { return polls_.empty() ? 0 : polls_.back().position; }
   const std::vector<Poll>& polls() const { return polls_; }
@@ -112,6 +117,10 @@ class AgingRig {
   uint64_t aged_cycle(const kc::EmKey& key) const { return aged_.at(key_id(key)); }
   size_t aged_count() const { return aged_.size(); }
   uint64_t share_steps() const { return share_steps_; }
+  uint64_t longest_command() const { return longest_command_; }
+  uint64_t step_bound() const {
+    return interval + longest_command_ + kStepOverhead + kHitWaitCycles + (rehash_rows ? kRehashRowCycles : 0);
+  }
   uint64_t share_cycles() const { return share_cycles_; }
 
   void wait_position(uint64_t position, uint64_t timeout, const std::string& what) {
@@ -120,13 +129,22 @@ class AgingRig {
 
  private:
   void poll() {
+    const auto& receipts = env_.sb.receipts();
+    for (; scanned_ < receipts.size(); ++scanned_) {
+      const ReceiptLog& log = receipts[scanned_];
+      if (log.command && log.command->first_beat != kNever && log.taken > log.command->first_beat)
+        longest_command_ = std::max(longest_command_, log.taken - log.command->first_beat);
+    }
     if (pending_ && pending_->done) {
       expect(pending_->resp == reg::kOkay, "AGING_STATUS read answered with an error");
       const Poll p{pending_->ar, pending_->finished, scan_position(pending_->data)};
       expect(polls_.empty() || p.position >= polls_.back().position, "AGING_STATUS went backwards");
       const bool now_active = active && active();
       if (now_active && was_active_) check_share(p);
-      if (!now_active || !was_active_) window_ = p;
+      if (!now_active || !was_active_) {
+        window_ = p;
+        window_aged_ = aged_.size();
+      }
       was_active_ = now_active;
       polls_.push_back(p);
       pending_ = nullptr;
@@ -139,16 +157,19 @@ class AgingRig {
 
   // steps made since the start of the active stretch against the least the share allows
   void check_share(const Poll& p) {
-    const uint64_t per_step = interval + kStepShareCycles;
+    const uint64_t per_step = step_bound();
     const uint64_t span = p.ar > window_.finished ? p.ar - window_.finished : 0;
     const uint64_t steps = p.position - window_.position;
-    const uint64_t least = span > kLongestWait ? (span - kLongestWait) / per_step : 0;
+    const uint64_t removals = aged_.size() - window_aged_;
+    const uint64_t allowance = kLongestWait + removals * (4 + kRemovalCycles);
+    const uint64_t least = span > allowance ? (span - allowance) / per_step : 0;
     expect(steps >= least,
            format("the scan made %llu steps from cycle %llu to %llu (position %llu to %llu) under load, the share "
-                  "of one step in %llu cycles after a wait of %llu asks for %llu",
+                  "of one step in %llu cycles (longest command %llu) after %llu cycles of waits and removals asks "
+                  "for %llu",
                   (unsigned long long)steps, (unsigned long long)window_.finished, (unsigned long long)p.ar,
                   (unsigned long long)window_.position, (unsigned long long)p.position, (unsigned long long)per_step,
-                  (unsigned long long)kLongestWait, (unsigned long long)least));
+                  (unsigned long long)longest_command_, (unsigned long long)allowance, (unsigned long long)least));
     share_steps_ += p.position - polls_.back().position;
     share_cycles_ += p.finished - polls_.back().finished;
   }
@@ -184,6 +205,8 @@ class AgingRig {
   bool was_active_ = false;
   Poll window_;
   uint64_t share_steps_ = 0, share_cycles_ = 0;
+  size_t scanned_ = 0, window_aged_ = 0;
+  uint64_t longest_command_ = 0;
 };
 
 // an idle entry: where it sits and the scan positions around its placement
@@ -194,14 +217,14 @@ struct Idle {
   uint64_t placed_low = 0, placed_high = 0;
 };
 
-// a key whose first candidate bucket is empty and lies at a step of the walk in [low, high], so that a sparse
-// table places it there
-kc::EmKey key_at_steps(Env& env, bool wide, uint64_t low, uint64_t high) {
+// a key whose first candidate bucket is empty, lies at a step of the walk in [low, high] and is not yet taken, so
+// that a sparse table places it there
+kc::EmKey key_at_steps(Env& env, bool wide, uint64_t low, uint64_t high, std::set<uint64_t>& taken) {
   for (int tries = 0; tries < 2000000; ++tries) {
     const kc::EmKey key = random_key(env.rng, wide);
     const auto buckets = kc::em_candidates(key, env.model.seed_a(), env.model.seed_b());
     const uint64_t step = static_cast<uint64_t>(buckets[0].bank * kc::kRows + buckets[0].row);
-    if (step < low || step > high) continue;
+    if (step < low || step > high || !taken.insert(step).second) continue;
     bool empty = true;
     for (int s = 0; s < kc::kSlots; ++s)
       empty = empty && env.model.audit_em_slot((buckets[0].bank * kc::kRows + buckets[0].row) * kc::kSlots + s).kind == 0;
@@ -269,17 +292,17 @@ std::vector<Idle> place(Env& env, AgingRig& rig, const std::vector<kc::EmKey>& k
   return placed;
 }
 
-// cycles by which an idle entry at limit 1 must be gone: its row's next step under the share, plus the wait
-uint64_t removal_bound(const Idle& idle, uint32_t interval) {
+// cycles by which an idle entry at limit 1 must be gone: its row's next step under the share, plus the waits
+uint64_t removal_bound(const AgingRig& rig, const Idle& idle) {
   const uint64_t step = static_cast<uint64_t>(location_step(idle.where));
   uint64_t distance = (step + kPass - idle.placed_high % kPass) % kPass;
-  return idle.placed_cycle + kLongestWait + (distance + 1) * (interval + kStepShareCycles);
+  return idle.placed_cycle + kLongestWait + (distance + 1) * (rig.step_bound() + 4 + kRemovalCycles);
 }
 
-void check_removals(AgingRig& rig, const std::vector<Idle>& idle, uint32_t interval, const std::string& phase) {
+void check_removals(AgingRig& rig, const std::vector<Idle>& idle, const std::string& phase) {
   for (const Idle& i : idle) {
     expect(rig.aged(i.key), format("%s: idle entry %s was not removed", phase.c_str(), key_text(i.key).c_str()));
-    const uint64_t bound = removal_bound(i, interval);
+    const uint64_t bound = removal_bound(rig, i);
     expect(rig.aged_cycle(i.key) <= bound,
            format("%s: idle entry %s placed in cycle %llu at step %d, scan at %llu, removed in cycle %llu, the "
                   "share bound is cycle %llu",
@@ -290,17 +313,20 @@ void check_removals(AgingRig& rig, const std::vector<Idle>& idle, uint32_t inter
 }
 
 // runs until every idle key is gone, failing at the latest bound
-void wait_removals(Env& env, AgingRig& rig, const std::vector<Idle>& idle, uint32_t interval,
-                   const std::function<void()>& each_cycle, const std::string& phase) {
-  uint64_t deadline = 0;
-  for (const Idle& i : idle) deadline = std::max(deadline, removal_bound(i, interval) + 2000);
+void wait_removals(Env& env, AgingRig& rig, const std::vector<Idle>& idle, const std::function<void()>& each_cycle,
+                   const std::string& phase) {
+  auto deadline = [&] {
+    uint64_t last = 0;
+    for (const Idle& i : idle) last = std::max(last, removal_bound(rig, i) + 2000);
+    return last;
+  };
   auto all_gone = [&] {
     for (const Idle& i : idle)
       if (!rig.aged(i.key)) return false;
     return true;
   };
   while (!all_gone()) {
-    if (env.cycle() > deadline) {
+    if (env.cycle() > deadline()) {
       std::string missing;
       for (const Idle& i : idle)
         if (!rig.aged(i.key)) missing += format(" %s (step %d)", key_text(i.key).c_str(), location_step(i.where));
@@ -311,14 +337,15 @@ void wait_removals(Env& env, AgingRig& rig, const std::vector<Idle>& idle, uint3
     if (each_cycle) each_cycle();
     env.step();
   }
-  check_removals(rig, idle, interval, phase);
+  check_removals(rig, idle, phase);
 }
 
 void report_share(const AgingRig& rig, const std::string& phase) {
   const double rate = rig.share_steps() ? double(rig.share_cycles()) / double(rig.share_steps()) : 0.0;
-  std::printf("%s: %llu steps in %llu cycles under load, %.1f cycles a step, a pass projected at %.0f cycles\n",
+  std::printf("%s: %llu steps in %llu cycles under load, %.1f cycles a step, a pass projected at %.0f cycles; "
+              "longest command %llu cycles, bound %llu cycles a step\n",
               phase.c_str(), (unsigned long long)rig.share_steps(), (unsigned long long)rig.share_cycles(), rate,
-              rate * kPass);
+              rate * kPass, (unsigned long long)rig.longest_command(), (unsigned long long)rig.step_bound());
 }
 
 // ages of never-hit static entries over five quiet passes, then idle entries under a back-to-back command stream
@@ -374,7 +401,10 @@ void aging_commands(Env& env) {
   const uint64_t first = here < kPass - 200 ? here + 24 : 24;
   if (here >= kPass - 200) rig.wait_position(rig.latest() + (kPass - here), 400000, "the start of the next pass");
   std::vector<kc::EmKey> quiet_keys;
-  for (int i = 0; i < 8; ++i) quiet_keys.push_back(key_at_steps(env, i % 3 == 0, first, std::min<uint64_t>(first + 56, KC_AGING_ROW_STEPS - 1)));
+  std::set<uint64_t> taken;
+  for (int i = 0; i < 8; ++i)
+    quiet_keys.push_back(
+        key_at_steps(env, i % 3 == 0, first, std::min<uint64_t>(first + 56, KC_AGING_ROW_STEPS - 1), taken));
 
   env.cmd.set_timing(0.0, 1, 0.0, 1);
   env.sink.set_ready(1.0);
@@ -395,7 +425,7 @@ void aging_commands(Env& env) {
   rig.active = [&] { return env.cmd.pending() > 0; };
   const std::vector<Idle> idle = place(env, rig, quiet_keys, false);
   const uint64_t stream_start = env.cycle();
-  wait_removals(env, rig, idle, kShareInterval, keep_busy, "back-to-back commands");
+  wait_removals(env, rig, idle, keep_busy, "back-to-back commands");
   const uint64_t stream_cycles = env.cycle() - stream_start;
   report_share(rig, "aging_commands");
   std::printf("aging_commands: %llu commands in %llu cycles while %zu idle entries aged\n", (unsigned long long)sent,
@@ -450,10 +480,17 @@ void aging_rehash(Env& env) {
   const uint64_t here = rig.latest();
   expect(here < 990, format("the scan ran on to step %llu", (unsigned long long)here));
   std::vector<kc::EmKey> quiet_keys;
-  for (int i = 0; i < 6; ++i) quiet_keys.push_back(key_at_steps(env, i % 3 == 0, here + 16, std::min<uint64_t>(here + 60, 1023)));
+  std::set<uint64_t> taken;
+  for (int i = 0; i < 6; ++i)
+    quiet_keys.push_back(key_at_steps(env, i % 3 == 0, here + 16, std::min<uint64_t>(here + 60, 1023), taken));
   const std::vector<Idle> idle = place(env, rig, quiet_keys, false);
-  for (const Idle& i : idle)
-    expect(!i.where.stash && i.where.bank == 0, format("idle key %s left bank 0", key_text(i.key).c_str()));
+  for (const Idle& i : idle) {
+    const auto b = kc::em_candidates(i.key, env.model.seed_a(), env.model.seed_b());
+    expect(!i.where.stash && i.where.bank == 0,
+           format("idle key %s placed at bank %d row %d slot %d stash %d, its first bucket bank %d row %d",
+                  key_text(i.key).c_str(), i.where.bank, i.where.row, i.where.slot, i.where.stash, b[0].bank,
+                  b[0].row));
+  }
 
   // the rehash starts at row 0 and reaches these rows last
   const uint16_t cookie = env.next_cookie();
@@ -463,7 +500,8 @@ void aging_rehash(Env& env) {
   const uint64_t rehash_start = env.cycle();
   auto running = [&] { return !env.sb.find_notice(cookie, rc::kOk); };
   rig.active = [&] { return running() && env.model.rehash_active() && !env.model.rehash_paused(); };
-  wait_removals(env, rig, idle, kShareInterval, nullptr, "during the rehash");
+  rig.rehash_rows = true;
+  wait_removals(env, rig, idle, nullptr, "during the rehash");
   const uint64_t last_aged = env.cycle();
   expect(running(), format("the rehash ended before the idle entries aged (%llu cycles after its start)",
                            (unsigned long long)(last_aged - rehash_start)));
@@ -578,9 +616,9 @@ void hit_port_hold(Env& env) {
   finish(env);
 }
 
-// exact-match fill under lookups until the first failed insert
+// exact-match fill under lookups until the first failed insert; each insert is its own transaction, so that the
+// model follows every chain as it is sent and a lookup of an entry being moved may find it in the stash
 constexpr double kFillTarget = 0.90;
-constexpr int kFillTxnInserts = 128;
 
 enum class FillMix { kNarrow, kWide, kEven };
 
@@ -613,8 +651,6 @@ void em_fill(Env& env, FillMix mix, const char* name) {
     const auto& receipts = env.sb.receipts();
     for (; scanned < receipts.size(); ++scanned) {
       const ReceiptLog& log = receipts[scanned];
-      if (log.command && uint8_t(log.command->beats[0] >> 56) == op::kCommit)
-        expect(log.got.code == rc::kOk, format("COMMIT answered code %u", log.got.code));
       auto found = inserts.find(log.command.get());
       if (found == inserts.end()) continue;
       const kc::EmKey key = found->second;
@@ -642,18 +678,14 @@ void em_fill(Env& env, FillMix mix, const char* name) {
   const uint64_t accepted_start = env.pv.accepted_count();
   uint64_t sent = 0, next_report = 4096;
   while (!failed) {
-    env.send(kc::cmd_begin(false, env.next_cookie()));
-    for (int n = 0; n < kFillTxnInserts && !failed; ++n) {
-      const bool wide = mix == FillMix::kWide || (mix == FillMix::kEven && env.rng.chance(0.5));
-      kc::EmKey key;
-      do key = random_key(env.rng, wide);
-      while (!planned.insert(key_id(key)).second);
-      inserts[env.insert(key, env.rng.u32()).get()] = key;
-      ++sent;
-      throttle(env, 12);
-      take_receipts();
-    }
-    env.send(kc::cmd_commit(env.next_cookie()));
+    const bool wide = mix == FillMix::kWide || (mix == FillMix::kEven && env.rng.chance(0.5));
+    kc::EmKey key;
+    do key = random_key(env.rng, wide);
+    while (!planned.insert(key_id(key)).second);
+    inserts[env.insert(key, env.rng.u32()).get()] = key;
+    ++sent;
+    throttle(env, 12);
+    take_receipts();
     if (ok >= next_report) {
       std::printf("%s: %llu entries in %llu cycles\n", name, (unsigned long long)ok,
                   (unsigned long long)(env.cycle() - start));

@@ -234,6 +234,8 @@ struct AuditDriver {
   uint64_t audits = 0;
 
   explicit AuditDriver(Env& e) : env(e) {
+    // a full L3 audit takes 49,152 cycles with no receipt
+    env.set_watchdog(120000);
     env.sb.extra_command = [this](const std::vector<uint64_t>& beats, kc::Receipt& want, std::vector<TailBeat>& tail) {
       if (beats.empty() || uint8_t(beats[0] >> 56) != maint::kOpAudit) return false;
       expect(static_cast<bool>(answer), "an AUDIT with no expectation set");
