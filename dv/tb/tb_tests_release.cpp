@@ -130,10 +130,14 @@ class AgingRig {
  private:
   void poll() {
     const auto& receipts = env_.sb.receipts();
+    // commands run one at a time, so a queued command's header is taken no earlier than the previous receipt
     for (; scanned_ < receipts.size(); ++scanned_) {
       const ReceiptLog& log = receipts[scanned_];
-      if (log.command && log.command->first_beat != kNever && log.taken > log.command->first_beat)
-        longest_command_ = std::max(longest_command_, log.taken - log.command->first_beat);
+      if (log.command && log.command->first_beat != kNever) {
+        const uint64_t taken = std::max(log.command->first_beat, previous_receipt_);
+        if (log.taken > taken) longest_command_ = std::max(longest_command_, log.taken - taken);
+      }
+      previous_receipt_ = std::max(previous_receipt_, log.taken);
     }
     if (pending_ && pending_->done) {
       expect(pending_->resp == reg::kOkay, "AGING_STATUS read answered with an error");
@@ -206,7 +210,7 @@ class AgingRig {
   Poll window_;
   uint64_t share_steps_ = 0, share_cycles_ = 0;
   size_t scanned_ = 0, window_aged_ = 0;
-  uint64_t longest_command_ = 0;
+  uint64_t longest_command_ = 0, previous_receipt_ = 0;
 };
 
 // an idle entry: where it sits and the scan positions around its placement
