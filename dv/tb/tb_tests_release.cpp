@@ -486,7 +486,7 @@ void aging_rehash(Env& env) {
   std::vector<kc::EmKey> quiet_keys;
   std::set<uint64_t> taken;
   for (int i = 0; i < 6; ++i)
-    quiet_keys.push_back(key_at_steps(env, i % 3 == 0, here + 16, std::min<uint64_t>(here + 60, 1023), taken));
+    quiet_keys.push_back(key_at_steps(env, i % 3 == 0, here + 24, std::min<uint64_t>(here + 64, 1023), taken));
   const std::vector<Idle> idle = place(env, rig, quiet_keys, false);
   for (const Idle& i : idle) {
     const auto b = kc::em_candidates(i.key, env.model.seed_a(), env.model.seed_b());
