@@ -1062,18 +1062,73 @@ IPv4/IPv6 split
 L3 rows below the split row hold two IPv4 buckets each, one per half, and rows at or above it hold one IPv6 bucket.
 The split is 6,144 after reset, so every row holds IPv4 buckets and an IPv6 insert that needs a bucket fails with
 ``TABLE_FULL`` until ``SET_SPLIT`` lowers it. ``SET_SPLIT`` with a value above 6,144 is answered ``BAD_COMMAND``.
-``SET_SPLIT`` moves the split when every row between the old and the new value is free in both halves, and
-otherwise answers ``TABLE_FULL`` and leaves the split unchanged. A row counts as used from the command that takes
-it until the settle or abort that frees it. Lookups address buckets by number and never read the split, so a move
-needs no commit. ``SET_SPLIT`` is not part of the open transaction and is not undone by an abort. Live buckets in
-the rows between the two values are not moved, so the split can pass only free rows.
+Lookups address buckets by number and never read the split.
+
+The rows from the lower to the higher of the old and the new split change family. They leave IPv4 when the split
+goes down and IPv6 when it goes up, and that family is the one evacuated. When every bucket of those rows is free,
+the split moves at once, without a commit. A bucket counts as used from the command that takes it until the settle
+or abort that frees it. When a live bucket is in the way and no transaction is open, the engine moves the live
+buckets out of those rows in two passes over the L1 entries of the evacuated family, in index order.
+
+1. The check pass reads the L2 rows of each entry's current version and marks every pivot whose bucket lies in the
+   rows that change family. It reads every marked bucket and writes nothing.
+2. The command fails when the marked buckets outnumber the free buckets of the family beyond the new split (free
+   halves of rows below it for IPv4, rows at or above it with both halves free for IPv6), or when an L2 bank has
+   fewer free rows than the entries with a marked pivot in that bank. It fails with ``UNCORRECTABLE`` when a pivot
+   of a row it read, or a slot of a marked bucket, is uncorrectable. A failed ``SET_SPLIT`` writes nothing and leaves
+   the split as it was.
+3. The move pass takes the marked pivots of each entry in order of bank and slot. Each marked bucket is copied
+   unchanged into the lowest free bucket of its family beyond the new split (lowest row, then half 0 before half 1
+   for IPv4). Every L2 row that holds a marked pivot is copied to the lowest free row of its bank with those pivots
+   naming their new buckets, and the entry's next version, tagged with the next epoch's parity, points to the new
+   rows. The current version, its rows and the old buckets are not written.
+4. The command is then committed like any table command outside a transaction. Lookups of the new epoch read the
+   copies and lookups of the old epoch the originals, which hold the same routes. The settle makes the next
+   versions current and frees the old rows and buckets, and only then does the split move (``LPM_SPLIT``).
+
+The outcome can be checked from the receipt alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 16 20 20
+
+   * - Case
+     - Code
+     - Receipt epoch
+     - Split
+   * - Every bucket of the rows that change family is free.
+     - ``OK``
+     - Committed epoch
+     - Moved at once
+   * - Live buckets moved, no transaction open.
+     - ``OK``
+     - Committed epoch + 1
+     - Moved at the settle
+   * - Not enough free buckets or L2 rows beyond the new split.
+     - ``TABLE_FULL``
+     - Committed epoch
+     - Unchanged
+   * - A live bucket in the way while a transaction is open.
+     - ``TABLE_FULL``
+     - Committed epoch
+     - Unchanged
+   * - An uncorrectable pivot or bucket slot read by the check pass.
+     - ``UNCORRECTABLE``
+     - Committed epoch
+     - Unchanged
+
+Inside an open transaction the split moves only over free rows, because the moved pivots become visible through a
+commit of their own and the open transaction's pending changes would be committed with them. ``SET_SPLIT`` is never
+part of the open transaction and is not undone by an abort. A move changes no route, so every lookup, before,
+during and after it, must equal the table of its epoch. Which buckets and rows the copies take depends on
+placement, so a reference model that does not track placement takes the code and the epoch from the receipt.
 
 Limits
 ^^^^^^
 
-A bucket merge into an anchor without a bucket (an emptied root) is not made, where the policy would hand the
-bucket to the anchor as it is. ``SET_SPLIT`` does not move live buckets. The entry split, the entry merge and the
-packing of their rows are planned in one cycle each, which is not yet timed for 400 MHz.
+A bucket merge into an anchor without a bucket (an emptied root) is not made, where the policy would hand the bucket
+to the anchor as it is. The entry split, the entry merge and the packing of their rows are planned in one cycle
+each, which is not yet timed for 400 MHz.
 
 Fill
 ^^^^

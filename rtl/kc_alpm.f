@@ -54,6 +54,8 @@ rtl/upd/kc_upd_lpm_l1def.sv
 rtl/upd/kc_upd_lpm_emerge.sv
 rtl/upd/kc_upd_lpm_plan.sv
 rtl/upd/kc_upd_lpm_settle.sv
+rtl/upd/kc_upd_lpm_evac_room.sv
+rtl/upd/kc_upd_lpm_evac.sv
 rtl/upd/kc_upd_lpm.sv
 rtl/upd/kc_upd_acl_cfg.sv
 rtl/upd/kc_upd_acl_find.sv

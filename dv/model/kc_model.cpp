@@ -521,6 +521,7 @@ void Model::reset() {
   acl_rollback_.clear();
   acl_release_.clear();
   split_ = kL3Rows;
+  split_moves_ = 0;
   pending_ = Undo{};
   undo_.clear();
   txn_ = Txn{};
@@ -1752,7 +1753,9 @@ uint8_t Model::group_command(const std::vector<uint64_t>& beats) {
   return kOk;
 }
 
-// the split moves only over free rows, which depends on placement; it needs no commit and no transaction
+// whether the split moves at once, after an evacuation of live buckets, or not at all depends on placement, so
+// the receipt decides; an evacuation outside a transaction commits on its own and raises the epoch with no
+// change of any route
 uint8_t Model::split_command(const std::vector<uint64_t>& beats, const Receipt* seen) {
   if (beats.size() != 1) return kBadCommand;
   const int row = int(beats[0] & 0x1FFF);
@@ -1761,7 +1764,13 @@ uint8_t Model::split_command(const std::vector<uint64_t>& beats, const Receipt* 
     ++unpredicted_.split_full;
     return kTableFull;
   }
-  if (!dry_) split_ = row;
+  if (seen && seen->code == kUncorrectable) return kUncorrectable;
+  if (dry_) return kOk;
+  split_ = row;
+  if (seen && !txn_.open && seen->epoch == uint16_t(epoch() + 1)) {
+    txn_.changed = true;
+    ++split_moves_;
+  }
   return kOk;
 }
 

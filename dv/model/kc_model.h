@@ -303,6 +303,8 @@ class Model {
   size_t route_count() const { return routes_.size(); }
   size_t acl_count() const { return acl_.size(); }
   int split() const { return split_; }
+  // SET_SPLIT commands that moved live buckets
+  uint64_t split_moves() const { return split_moves_; }
   bool has_route(const Route& route) const;
   // longest match at the committed epoch: length -1 on a miss
   Route lpm_lookup(bool ipv6, uint16_t vrf, uint64_t address) const;
@@ -543,6 +545,7 @@ class Model {
   std::map<AclId, int> acl_added_;
   std::vector<int> acl_rollback_, acl_release_;
   int split_ = kL3Rows;
+  uint64_t split_moves_ = 0;
   Undo pending_;
   std::deque<Undo> undo_;
   Txn txn_;

@@ -675,7 +675,69 @@ void lpm_defaults(Env& env) {
                 (unsigned long long)counts.lpm_miss, (unsigned long long)counts.lpm_default));
 }
 
+// the split moves both ways over live buckets of both families under traffic, each move within the room beyond
+// the new split; then a move that leaves no room for the live ipv6 buckets is refused with the split unchanged
+void lpm_split_evac(Env& env) {
+  env.start();
+  ResultCounts counts;
+  auto t = table_setup(env, counts);
+  RouteGen gen;
+  gen.vrfs.clear();
+  for (int v = 0; v < 48; ++v) gen.vrfs.push_back(static_cast<uint16_t>(0x300 + 7 * v));
+  gen.ipv6_share = 0.4;
+  gen.nest_share = 0.2;
+  t->vrfs = gen.vrfs;
+  std::vector<kc::Route> present;
+  auto add = [&](int n) {
+    for (int i = 0; i < n; ++i) {
+      kc::Route r = gen.make(env.rng, present);
+      present.push_back(r);
+      t->routes.push_back(r);
+      lpm_insert(env, r);
+      throttle(env, 16);
+    }
+  };
+  add(300);
+  env.wait_commands();
+  const uint16_t epoch0 = static_cast<uint16_t>(env.read(reg::kEpoch) & 0xffff);
+  std::vector<CommandPtr> splits;
+  for (int row : {1024, 5500, 5900, 4000, 2500, 3000}) {
+    splits.push_back(env.send(kc::cmd_set_split(row, env.next_cookie())));
+    add(30);
+    for (int i = 0; i < 15 && !present.empty(); ++i) {
+      const size_t k = env.rng.range(0, present.size() - 1);
+      lpm_delete(env, present[k]);
+      present.erase(present.begin() + k);
+    }
+    env.wait_commands();
+    env.run(300);
+    expect(env.read(KC_REG_LPM_SPLIT) == static_cast<uint32_t>(row),
+           format("LPM_SPLIT 0x%x after SET_SPLIT %d", env.read(KC_REG_LPM_SPLIT), row));
+  }
+  expect_quiet_tables(env);
+  for (const auto& s : splits) {
+    const uint8_t code = env.receipt_of(s).got.code;
+    expect(code == rc::kOk, format("SET_SPLIT answered %s", code_name(code)));
+  }
+  expect(env.model.split_moves() >= 4,
+         format("only %llu SET_SPLIT commands moved live buckets", (unsigned long long)env.model.split_moves()));
+
+  // every row to ipv4 while ipv6 buckets are live: refused, nothing moves and the epoch stays
+  const uint16_t epoch1 = static_cast<uint16_t>(env.read(reg::kEpoch) & 0xffff);
+  auto full = env.send(kc::cmd_set_split(6144, env.next_cookie()));
+  env.wait_commands();
+  env.run(300);
+  const kc::Receipt& got = env.receipt_of(full).got;
+  expect(got.code == rc::kTableFull && got.epoch == epoch1,
+         format("SET_SPLIT 6144 over live ipv6 buckets answered %s with epoch 0x%x, epoch was 0x%x",
+                code_name(got.code), got.epoch, epoch1));
+  expect(env.read(KC_REG_LPM_SPLIT) == 3000u && env.model.split() == 3000, "a refused SET_SPLIT moved the split");
+  expect(epoch1 != epoch0, "no SET_SPLIT raised the epoch");
+  expect(counts.lpm_hit > 10000, "too few lookups hit routes");
+}
+
 const TestRegistrar registrar{
+    {"lpm_split_evac", lpm_split_evac, 600000},
     {"lpm_vrfs", lpm_vrfs, 1500000},
     {"lpm_nested", lpm_nested, 2000000},
     {"lpm_defaults", lpm_defaults, 1500000},

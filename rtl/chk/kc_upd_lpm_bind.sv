@@ -60,3 +60,34 @@ bind kc_upd_lpm_alloc kc_upd_lpm_alloc_chk u_kc_upd_lpm_alloc_chk (
     .l3_free_q                (l3_free_q),
     .split_q                  (split_q)
 );
+
+bind kc_upd_lpm_evac kc_upd_lpm_evac_chk u_kc_upd_lpm_evac_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lpm_evac_start         (lpm_evac_start),
+    .lpm_evac_parity        (lpm_evac_parity),
+    .l1_upd_entries         (l1_upd_entries),
+    .alloc_evac_l2_free     (alloc_evac_l2_free),
+    .alloc_evac_l3_free     (alloc_evac_l3_free),
+    .evac_lpm_done          (evac_lpm_done),
+    .evac_lpm_code          (evac_lpm_code),
+    .evac_lpm_change        (evac_lpm_change),
+    .evac_lpm_l2_issue      (evac_lpm_l2_issue),
+    .evac_lpm_l2_write      (evac_lpm_l2_write),
+    .evac_lpm_l3_issue      (evac_lpm_l3_issue),
+    .evac_lpm_l3_write      (evac_lpm_l3_write),
+    .evac_lpm_l3_row        (evac_lpm_l3_row),
+    .evac_lpm_l1_we         (evac_lpm_l1_we),
+    .evac_lpm_l1_idx        (evac_lpm_l1_idx),
+    .evac_lpm_l1_entry      (evac_lpm_l1_entry),
+    .evac_alloc_l2_take     (evac_alloc_l2_take),
+    .evac_alloc_l2_take_bank(evac_alloc_l2_take_bank),
+    .evac_alloc_l3_take     (evac_alloc_l3_take),
+    .evac_alloc_l3_take_bkt (evac_alloc_l3_take_bkt),
+    .move_pass_q            (move_pass_q),
+    .ipv6_q                 (ipv6_q),
+    .lo_q                   (lo_q),
+    .hi_q                   (hi_q),
+    .bucket_need_q          (bucket_need_q),
+    .room_count             (room_count)
+);

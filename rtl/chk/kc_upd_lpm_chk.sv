@@ -127,7 +127,8 @@ module kc_upd_lpm_chk
   // writes only after the plan accepted the command
   a_l1_write_apply :
   assert property (upd_l1_we |-> lpm_apply || (state_q == LPM_ESPLIT_OLD) ||
-      (state_q == LPM_ESPLIT_NEW) || (state_q == LPM_EMERGE_PARENT) || (state_q == LPM_EMERGE_CHILD));
+      (state_q == LPM_ESPLIT_NEW) || (state_q == LPM_EMERGE_PARENT) || (state_q == LPM_EMERGE_CHILD) ||
+      (state_q == LPM_EVAC));
   a_l1_write_emerge_child :
   assert property ((state_q == LPM_EMERGE_CHILD) |-> upd_l1_we &&
       ((upd_l1_entry.state == ST_PEND_DEL) || (upd_l1_entry == '0)));
@@ -196,7 +197,8 @@ module kc_upd_lpm_chk
     assert property (wait_q |-> upd_tmem_l2_mnt_req[b] && (upd_tmem_l2_mnt_row[b] == row_q) &&
         (upd_tmem_l2_mnt_write[b] == write_q));
     a_write_apply :
-    assert property (upd_tmem_l2_mnt_req[b] && upd_tmem_l2_mnt_write[b] |-> lpm_apply || lpm_esplit);
+    assert property (upd_tmem_l2_mnt_req[b] && upd_tmem_l2_mnt_write[b] |->
+        lpm_apply || lpm_esplit || (state_q == LPM_EVAC));
   end
 
   for (genvar h = 0; h < L3_HALVES; h++) begin : g_l3
@@ -221,7 +223,7 @@ module kc_upd_lpm_chk
         (upd_tmem_l3_mnt_write[h] == write_q));
     a_write_cmd :
     assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && !lpm_idle |->
-        lpm_apply && l3_cmd_write_ok[h]);
+        (lpm_apply || (state_q == LPM_EVAC)) && l3_cmd_write_ok[h]);
     a_write_settle :
     assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && lpm_idle |->
         l3_settle_write_ok[h]);

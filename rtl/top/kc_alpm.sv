@@ -794,6 +794,7 @@ module kc_alpm
       .ctrl_all_beats         (ctrl_all_beats),
       .ctrl_all_parity        (ctrl_all_parity),
       .ctrl_all_log_space     (ctrl_all_log_space),
+      .ctrl_lpm_txn_open      (upd_host_txn_open),
       .lpm_ctrl_done          (lpm_ctrl_done),
       .lpm_ctrl_code          (lpm_ctrl_code),
       .lpm_ctrl_change        (lpm_ctrl_change),

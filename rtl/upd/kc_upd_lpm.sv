@@ -16,6 +16,7 @@ module kc_upd_lpm
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                  ctrl_all_parity,
     input  logic        [  LOG_SPACE_W-1:0]       ctrl_all_log_space,
+    input  logic                                  ctrl_lpm_txn_open,
     output logic                                  lpm_ctrl_done,
     output kc_rcode_e                             lpm_ctrl_code,
     output logic                                  lpm_ctrl_change,
@@ -125,6 +126,37 @@ module kc_upd_lpm
   logic                                                      alloc_split_ok;
   logic               [     L3_ROW_W-1:0]                    split;
   logic                                                      split_we;
+  logic               [      L3_ROWS-1:0]                    alloc_l3_map           [L3_HALVES];
+
+  // split evacuation
+  logic                                                      evac_active;
+  logic                                                      evac_ipv6;
+  logic                                                      evac_done;
+  kc_rcode_e                                                 evac_code;
+  logic                                                      evac_change;
+  logic                                                      evac_pick;
+  logic                                                      evac_settle_q;
+  logic                                                      evac_l2_issue          [ L2_BANKS];
+  logic                                                      evac_l2_write;
+  logic               [     L2_ROW_W-1:0]                    evac_l2_row            [ L2_BANKS];
+  kc_lpm_l2_row_t                                            evac_l2_data           [ L2_BANKS];
+  logic               [    L3_HALVES-1:0]                    evac_l3_issue;
+  logic                                                      evac_l3_write;
+  logic               [     L3_ROW_W-1:0]                    evac_l3_row;
+  kc_lpm_l3_row_t                                            evac_l3_data           [L3_HALVES];
+  logic                                                      evac_l1_we;
+  logic               [     L1_IDX_W-1:0]                    evac_l1_idx;
+  kc_lpm_l1_entry_t                                          evac_l1_entry;
+  logic                                                      evac_l2_take;
+  logic               [L2_BANK_IDX_W-1:0]                    evac_l2_take_bank;
+  logic               [     L2_ROW_W-1:0]                    evac_l2_take_row;
+  logic                                                      evac_l2_release;
+  logic               [L2_BANK_IDX_W-1:0]                    evac_l2_release_bank;
+  logic               [     L2_ROW_W-1:0]                    evac_l2_release_row;
+  logic                                                      evac_l3_take;
+  logic               [     L3_BKT_W-1:0]                    evac_l3_take_bkt;
+  logic                                                      evac_l3_release;
+  logic               [     L3_BKT_W-1:0]                    evac_l3_release_bkt;
 
   // ports
   logic                                                      cmd_l2_issue           [ L2_BANKS];
@@ -341,7 +373,10 @@ module kc_upd_lpm
         else if (cmd_q.len == '0) state_d = LPM_VRF_READ;
         else state_d = LPM_L1_SEARCH;
       end
-      LPM_SPLIT_WAIT: if (alloc_ready) state_d = LPM_DONE;
+      LPM_SPLIT_WAIT: begin
+        if (alloc_ready) state_d = (alloc_split_ok || ctrl_lpm_txn_open) ? LPM_DONE : LPM_EVAC;
+      end
+      LPM_EVAC: if (evac_done) state_d = LPM_DONE;
       LPM_VRF_READ: if (ports_idle) state_d = LPM_VRF_PLAN;
       LPM_VRF_PLAN: state_d = plan_fail ? LPM_DONE : LPM_APPLY;
       LPM_L1_SEARCH: begin
@@ -508,10 +543,14 @@ module kc_upd_lpm
         cmd_l2_issue[b] = 1'b1;
         cmd_l2_row[b]   = emerge_l2_row[b];
       end
+      if (evac_l2_issue[b]) begin
+        cmd_l2_issue[b] = 1'b1;
+        cmd_l2_row[b]   = evac_l2_row[b];
+      end
     end
   end
 
-  assign cmd_l2_write = apply_start || esplit_old || esplit_new || emerge_parent;
+  assign cmd_l2_write = apply_start || esplit_old || esplit_new || emerge_parent || (evac_active && evac_l2_write);
 
   kc_upd_lpm_walk u_walk (
       .clk                  (clk),
@@ -550,12 +589,18 @@ module kc_upd_lpm
       if (apply_l3 && plan_l3_we[h]) begin
         cmd_l3_issue[h] = 1'b1;
       end
+      if (evac_l3_issue[h]) begin
+        cmd_l3_issue[h] = 1'b1;
+      end
     end
     cmd_l3_row = apply_l3 ? plan_l3_row : (state_q == LPM_BUCKET_PICK) ?
         anchor_c.pivot.bkt[L3_BKT_W-1:1] : pivots.pivot.bkt[L3_BKT_W-1:1];
+    if (evac_active) begin
+      cmd_l3_row = evac_l3_row;
+    end
   end
 
-  assign cmd_l3_write = apply_l3;
+  assign cmd_l3_write = apply_l3 || (evac_active && evac_l3_write);
 
   // vrf default read
   assign cmd_vrf_issue = ((state_q == LPM_DECODE) && (state_d == LPM_VRF_READ)) ||
@@ -567,7 +612,9 @@ module kc_upd_lpm
     assign probe_row[b] = version.row[b];
   end
 
-  assign split_we = (state_q == LPM_SPLIT_WAIT) && alloc_ready && alloc_split_ok;
+  // after an evacuation the split moves with the settle that frees the old buckets
+  assign split_we = ((state_q == LPM_SPLIT_WAIT) && alloc_ready && alloc_split_ok) ||
+      (evac_done && (evac_code == RC_OK) && !evac_change) || (evac_settle_q && ctrl_all_txn_settle);
 
   // one map change of each kind per cycle, from whichever step runs
   always_comb begin
@@ -581,6 +628,9 @@ module kc_upd_lpm
     end else if (emerge_l2_take) begin
       alloc_take_bank = emerge_l2_take_bank;
       alloc_take_row  = emerge_l2_take_row;
+    end else if (evac_l2_take) begin
+      alloc_take_bank = evac_l2_take_bank;
+      alloc_take_row  = evac_l2_take_row;
     end
     if (esplit_l2_release) begin
       alloc_release_bank = esplit_l2_release_bank;
@@ -588,31 +638,35 @@ module kc_upd_lpm
     end else if (emerge_l2_release) begin
       alloc_release_bank = emerge_l2_release_bank;
       alloc_release_row  = emerge_l2_release_row;
+    end else if (evac_l2_release) begin
+      alloc_release_bank = evac_l2_release_bank;
+      alloc_release_row  = evac_l2_release_row;
     end
   end
 
   kc_upd_lpm_alloc u_alloc (
       .clk(clk),
       .rst_n(rst_n),
-      .lpm_alloc_ipv6(cmd_q.ipv6),
-      .lpm_alloc_l2_take(plan_l2_take || esplit_l2_take || emerge_l2_take),
+      .lpm_alloc_ipv6(evac_active ? evac_ipv6 : cmd_q.ipv6),
+      .lpm_alloc_l2_take(plan_l2_take || esplit_l2_take || emerge_l2_take || evac_l2_take),
       .lpm_alloc_l2_take_bank(alloc_take_bank),
       .lpm_alloc_l2_take_row(alloc_take_row),
-      .lpm_alloc_l2_release(plan_l2_release || esplit_l2_release || emerge_l2_release),
+      .lpm_alloc_l2_release(plan_l2_release || esplit_l2_release || emerge_l2_release || evac_l2_release),
       .lpm_alloc_l2_release_bank(alloc_release_bank),
       .lpm_alloc_l2_release_row(alloc_release_row),
       .lpm_alloc_l2_probe_row(probe_row),
-      .lpm_alloc_l3_take(plan_l3_take),
-      .lpm_alloc_l3_take_bkt(plan_l3_take_bkt),
-      .lpm_alloc_l3_take_ipv6(cmd_q.ipv6),
-      .lpm_alloc_l3_release(plan_l3_release),
-      .lpm_alloc_l3_release_bkt(plan_l3_release_bkt),
-      .lpm_alloc_l3_release_ipv6(cmd_q.ipv6),
+      .lpm_alloc_l3_take(plan_l3_take || evac_l3_take),
+      .lpm_alloc_l3_take_bkt(evac_active ? evac_l3_take_bkt : plan_l3_take_bkt),
+      .lpm_alloc_l3_take_ipv6(evac_active ? evac_ipv6 : cmd_q.ipv6),
+      .lpm_alloc_l3_release(plan_l3_release || evac_l3_release),
+      .lpm_alloc_l3_release_bkt(evac_active ? evac_l3_release_bkt : plan_l3_release_bkt),
+      .lpm_alloc_l3_release_ipv6(evac_active ? evac_ipv6 : cmd_q.ipv6),
       .lpm_alloc_l3_probe_bkt((plan_kind_q == PLAN_MERGE) ? anchor_q.pivot.bkt : pivots.pivot.bkt),
       .ctrl_all_txn_settle(ctrl_all_txn_settle),
       .ctrl_all_txn_abort(ctrl_all_txn_abort),
       .lpm_alloc_split_we(split_we),
       .lpm_alloc_split_target(split_target_q),
+      .lpm_alloc_pick_target(evac_pick),
       .alloc_lpm_ready(alloc_ready),
       .alloc_lpm_l2_free(alloc_l2_free),
       .alloc_lpm_l2_row(alloc_l2_row),
@@ -624,10 +678,71 @@ module kc_upd_lpm
       .alloc_lpm_l3_bkt_top(alloc_l3_bkt_top),
       .alloc_lpm_l3_private(alloc_l3_private),
       .alloc_lpm_split_ok(alloc_split_ok),
-      .alloc_lpm_split(split)
+      .alloc_lpm_split(split),
+      .alloc_lpm_l3_free_map(alloc_l3_map)
   );
 
   assign upd_all_lpm_split = split;
+
+  // split evacuation: the family whose rows shrink moves its buckets out
+  assign evac_active = (state_q == LPM_EVAC);
+  assign evac_ipv6 = (split_target_q > split);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evac_settle_q <= 1'b0;
+    end else if ((evac_done && evac_change) || ctrl_all_txn_settle || ctrl_all_txn_abort) begin
+      evac_settle_q <= evac_done && evac_change;
+    end
+  end
+
+  kc_upd_lpm_evac u_evac (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lpm_evac_start            ((state_q == LPM_SPLIT_WAIT) && (state_d == LPM_EVAC)),
+      .lpm_evac_ipv6             (evac_ipv6),
+      .lpm_evac_lo               (evac_ipv6 ? split : split_target_q),
+      .lpm_evac_hi               (evac_ipv6 ? split_target_q : split),
+      .lpm_evac_parity           (parity),
+      .l1_upd_entries            (l1_upd_entries),
+      .port_evac_idle            (ports_idle),
+      .port_evac_l2_rdata        (l2_rdata),
+      .port_evac_l2_rerr         (l2_rerr),
+      .port_evac_l3_rdata        (l3_rdata),
+      .port_evac_l3_rerr         (l3_rerr_packed),
+      .alloc_evac_ready          (alloc_ready),
+      .alloc_evac_l2_free        (alloc_l2_free),
+      .alloc_evac_l2_row         (alloc_l2_row),
+      .alloc_evac_l2_count       (alloc_l2_count),
+      .alloc_evac_l3_free        (alloc_l3_free),
+      .alloc_evac_l3_bkt         (alloc_l3_bkt),
+      .alloc_evac_l3_map         (alloc_l3_map),
+      .evac_lpm_done             (evac_done),
+      .evac_lpm_code             (evac_code),
+      .evac_lpm_change           (evac_change),
+      .evac_alloc_pick           (evac_pick),
+      .evac_lpm_l2_issue         (evac_l2_issue),
+      .evac_lpm_l2_write         (evac_l2_write),
+      .evac_lpm_l2_row           (evac_l2_row),
+      .evac_lpm_l2_data          (evac_l2_data),
+      .evac_lpm_l3_issue         (evac_l3_issue),
+      .evac_lpm_l3_write         (evac_l3_write),
+      .evac_lpm_l3_row           (evac_l3_row),
+      .evac_lpm_l3_data          (evac_l3_data),
+      .evac_lpm_l1_we            (evac_l1_we),
+      .evac_lpm_l1_idx           (evac_l1_idx),
+      .evac_lpm_l1_entry         (evac_l1_entry),
+      .evac_alloc_l2_take        (evac_l2_take),
+      .evac_alloc_l2_take_bank   (evac_l2_take_bank),
+      .evac_alloc_l2_take_row    (evac_l2_take_row),
+      .evac_alloc_l2_release     (evac_l2_release),
+      .evac_alloc_l2_release_bank(evac_l2_release_bank),
+      .evac_alloc_l2_release_row (evac_l2_release_row),
+      .evac_alloc_l3_take        (evac_l3_take),
+      .evac_alloc_l3_take_bkt    (evac_l3_take_bkt),
+      .evac_alloc_l3_release     (evac_l3_release),
+      .evac_alloc_l3_release_bkt (evac_l3_release_bkt)
+  );
 
   // a full bucket is split, or rewritten when it holds dead slots
   assign split_need = cmd_q.insert && !bucket.err && !bucket.free &&
@@ -935,6 +1050,10 @@ module kc_upd_lpm
       upd_l1_we    = 1'b1;
       upd_l1_idx   = l1def_idx;
       upd_l1_entry = l1def_entry;
+    end else if (evac_l1_we) begin
+      upd_l1_we    = 1'b1;
+      upd_l1_idx   = evac_l1_idx;
+      upd_l1_entry = evac_l1_entry;
     end
   end
 
@@ -953,6 +1072,12 @@ module kc_upd_lpm
         LPM_SPLIT_WAIT: begin
           if (alloc_ready) begin
             code_q <= alloc_split_ok ? RC_OK : RC_TABLE_FULL;
+          end
+        end
+        LPM_EVAC: begin
+          if (evac_done) begin
+            code_q   <= evac_code;
+            change_q <= evac_change;
           end
         end
         LPM_L1_SEARCH: begin
@@ -1000,7 +1125,7 @@ module kc_upd_lpm
         .lpm_port_write(cmd_l2_write),
         .lpm_port_row(cmd_l2_row[b]),
         .lpm_port_wmask('1),
-        .lpm_port_wdata     (emerge_parent ? emerge_l2_data[b] :
+        .lpm_port_wdata     (evac_active ? evac_l2_data[b] : emerge_parent ? emerge_l2_data[b] :
                              ((esplit_old || esplit_new) ? esplit_l2_data[b] : plan_l2_data[b])),
         .port_lpm_idle(l2_idle[b]),
         .port_lpm_done(l2_done[b]),
@@ -1029,9 +1154,9 @@ module kc_upd_lpm
     // settle lanes run only while no command does
     assign issue = cmd_l3_issue[h] || settle_l3_issue[h];
     assign write = settle_l3_issue[h] ? settle_l3_write[h] : cmd_l3_write;
-    assign row   = settle_l3_issue[h] ? settle_l3_row[h] : cmd_l3_row;
-    assign wmask = settle_l3_issue[h] ? settle_l3_wmask[h] : plan_l3_mask;
-    assign wdata = settle_l3_issue[h] ? settle_l3_wdata[h] : plan_l3_data[h];
+    assign row = settle_l3_issue[h] ? settle_l3_row[h] : cmd_l3_row;
+    assign wmask = settle_l3_issue[h] ? settle_l3_wmask[h] : (evac_active ? '1 : plan_l3_mask);
+    assign wdata = settle_l3_issue[h] ? settle_l3_wdata[h] : (evac_active ? evac_l3_data[h] : plan_l3_data[h]);
 
     kc_upd_lpm_port #(
         .SLOT_W(L3_SLOT_W),

@@ -27,11 +27,12 @@ module kc_upd_lpm_alloc
 
     input logic                lpm_alloc_split_we,
     input logic [L3_ROW_W-1:0] lpm_alloc_split_target,
+    input logic                lpm_alloc_pick_target,
 
     output logic                alloc_lpm_ready,
     output logic [L2_BANKS-1:0] alloc_lpm_l2_free,
-    output logic [L2_ROW_W-1:0] alloc_lpm_l2_row     [L2_BANKS],
-    output logic [  L2_ROW_W:0] alloc_lpm_l2_count   [L2_BANKS],
+    output logic [L2_ROW_W-1:0] alloc_lpm_l2_row     [ L2_BANKS],
+    output logic [  L2_ROW_W:0] alloc_lpm_l2_count   [ L2_BANKS],
     output logic [L2_BANKS-1:0] alloc_lpm_l2_private,
     output logic                alloc_lpm_l3_free,
     output logic [L3_BKT_W-1:0] alloc_lpm_l3_bkt,
@@ -39,7 +40,8 @@ module kc_upd_lpm_alloc
     output logic [L3_BKT_W-1:0] alloc_lpm_l3_bkt_top,
     output logic                alloc_lpm_l3_private,
     output logic                alloc_lpm_split_ok,
-    output logic [L3_ROW_W-1:0] alloc_lpm_split
+    output logic [L3_ROW_W-1:0] alloc_lpm_split,
+    output logic [ L3_ROWS-1:0] alloc_lpm_l3_free_map[L3_HALVES]
 );
 
   localparam int L2_GROUP_W = 16;
@@ -71,6 +73,8 @@ module kc_upd_lpm_alloc
   logic                                         map_event;
   logic    [      L3_ROW_W-1:0]                 split_q;
   logic                                         ipv6_q;
+  logic                                         pick_target_q;
+  logic    [      L3_ROW_W-1:0]                 pick_split;
   logic    [      STABLE_W-1:0]                 stable_q;
 
   // l2 pick pipe
@@ -219,15 +223,22 @@ module kc_upd_lpm_alloc
   end
 
   assign alloc_lpm_split = split_q;
+  assign alloc_lpm_l3_free_map = l3_free_q;
+
+  // an evacuation takes its buckets on the far side of the target, outside the rows that change family
+  assign pick_split = pick_target_q ? target_q : split_q;
 
   // the picks are valid once the pipes have run on the current maps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ipv6_q   <= 1'b0;
-      target_q <= L3_SPLIT_RESET;
-    end else if ((lpm_alloc_ipv6 != ipv6_q) || (lpm_alloc_split_target != target_q)) begin
-      ipv6_q   <= lpm_alloc_ipv6;
-      target_q <= lpm_alloc_split_target;
+      ipv6_q        <= 1'b0;
+      target_q      <= L3_SPLIT_RESET;
+      pick_target_q <= 1'b0;
+    end else if ((lpm_alloc_ipv6 != ipv6_q) || (lpm_alloc_split_target != target_q) ||
+                 (lpm_alloc_pick_target != pick_target_q)) begin
+      ipv6_q        <= lpm_alloc_ipv6;
+      target_q      <= lpm_alloc_split_target;
+      pick_target_q <= lpm_alloc_pick_target;
     end
   end
 
@@ -235,7 +246,7 @@ module kc_upd_lpm_alloc
     if (!rst_n) begin
       stable_q <= '0;
     end else if (map_event || lpm_alloc_split_we || (lpm_alloc_ipv6 != ipv6_q) ||
-                 (lpm_alloc_split_target != target_q)) begin
+                 (lpm_alloc_split_target != target_q) || (lpm_alloc_pick_target != pick_target_q)) begin
       stable_q <= '0;
     end else if (stable_q != STABLE_W'(SETTLE_CYCLES)) begin
       stable_q <= stable_q + 1'b1;
@@ -335,15 +346,15 @@ module kc_upd_lpm_alloc
   // row compares split into a group part and a bit part
   always_comb begin
     for (int g = 0; g < L3_GROUPS; g++) begin
-      group_below[g] = (L3_GROUP_IDX_W'(g) < split_q[L3_ROW_W-1:L3_BIT_IDX_W]);
-      group_at_split[g] = (L3_GROUP_IDX_W'(g) == split_q[L3_ROW_W-1:L3_BIT_IDX_W]);
+      group_below[g] = (L3_GROUP_IDX_W'(g) < pick_split[L3_ROW_W-1:L3_BIT_IDX_W]);
+      group_at_split[g] = (L3_GROUP_IDX_W'(g) == pick_split[L3_ROW_W-1:L3_BIT_IDX_W]);
       group_above_lo[g] = (L3_GROUP_IDX_W'(g) > range_lo[L3_ROW_W-1:L3_BIT_IDX_W]);
       group_at_lo[g] = (L3_GROUP_IDX_W'(g) == range_lo[L3_ROW_W-1:L3_BIT_IDX_W]);
       group_below_hi[g] = (L3_GROUP_IDX_W'(g) < range_hi[L3_ROW_W-1:L3_BIT_IDX_W]);
       group_at_hi[g] = (L3_GROUP_IDX_W'(g) == range_hi[L3_ROW_W-1:L3_BIT_IDX_W]);
     end
     for (int k = 0; k < L3_GROUP_W; k++) begin
-      bit_below_split[k] = (L3_BIT_IDX_W'(k) < split_q[L3_BIT_IDX_W-1:0]);
+      bit_below_split[k] = (L3_BIT_IDX_W'(k) < pick_split[L3_BIT_IDX_W-1:0]);
       bit_from_lo[k] = (L3_BIT_IDX_W'(k) >= range_lo[L3_BIT_IDX_W-1:0]);
       bit_below_hi[k] = (L3_BIT_IDX_W'(k) < range_hi[L3_BIT_IDX_W-1:0]);
     end
@@ -427,8 +438,8 @@ module kc_upd_lpm_alloc
   always_comb begin
     logic group_below_split;
     logic group_split;
-    group_below_split = (l3_group_s3 < split_q[L3_ROW_W-1:L3_BIT_IDX_W]);
-    group_split = (l3_group_s3 == split_q[L3_ROW_W-1:L3_BIT_IDX_W]);
+    group_below_split = (l3_group_s3 < pick_split[L3_ROW_W-1:L3_BIT_IDX_W]);
+    group_split = (l3_group_s3 == pick_split[L3_ROW_W-1:L3_BIT_IDX_W]);
     l3_pick_found_c3 = 1'b0;
     l3_pick_bkt_c3 = '0;
     for (int k = L3_GROUP_W - 1; k >= 0; k--) begin
@@ -453,8 +464,8 @@ module kc_upd_lpm_alloc
   always_comb begin
     logic group_below_split;
     logic group_split;
-    group_below_split = (l3_top_group_s3 < split_q[L3_ROW_W-1:L3_BIT_IDX_W]);
-    group_split = (l3_top_group_s3 == split_q[L3_ROW_W-1:L3_BIT_IDX_W]);
+    group_below_split = (l3_top_group_s3 < pick_split[L3_ROW_W-1:L3_BIT_IDX_W]);
+    group_split = (l3_top_group_s3 == pick_split[L3_ROW_W-1:L3_BIT_IDX_W]);
     l3_top_found_c3 = 1'b0;
     l3_top_bkt_c3 = '0;
     for (int k = 0; k < L3_GROUP_W; k++) begin

@@ -14,6 +14,7 @@ package kc_upd_lpm_pkg;
     LPM_IDLE,
     LPM_DECODE,
     LPM_SPLIT_WAIT,
+    LPM_EVAC,
     LPM_VRF_READ,
     LPM_VRF_PLAN,
     LPM_L1_SEARCH,

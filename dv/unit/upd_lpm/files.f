@@ -18,6 +18,8 @@ rtl/upd/kc_upd_lpm_walk.sv
 rtl/upd/kc_upd_lpm_split.sv
 rtl/upd/kc_upd_lpm_image.sv
 rtl/upd/kc_upd_lpm_settle.sv
+rtl/upd/kc_upd_lpm_evac_room.sv
+rtl/upd/kc_upd_lpm_evac.sv
 rtl/upd/kc_upd_lpm_esplit.sv
 rtl/upd/kc_upd_lpm_l1def.sv
 rtl/upd/kc_upd_lpm_emerge.sv
@@ -25,6 +27,7 @@ rtl/upd/kc_upd_lpm_plan.sv
 rtl/upd/kc_upd_lpm.sv
 rtl/chk/kc_upd_lpm_chk.sv
 rtl/chk/kc_upd_lpm_alloc_chk.sv
+rtl/chk/kc_upd_lpm_evac_chk.sv
 rtl/chk/kc_upd_lpm_bind.sv
 rtl/chk/kc_lpm_l1_chk.sv
 rtl/chk/kc_lpm_lkp_chk.sv

@@ -10,6 +10,7 @@ module kc_upd_lpm_tb;
   localparam int LKP_DEPTH = 16;
   localparam int DRAIN_CYCLES = LOOKUP_LATENCY + 2;
   localparam int CMD_TIMEOUT = 4000;
+  localparam int EVAC_TIMEOUT = 400000;
   localparam int PIVOTS_PER_ENTRY = L2_BANKS * L2_PIVOTS;
   localparam int V4_NOMINAL = 131072;
   localparam int INIT_ROW_W = $clog2(INIT_SWEEP_ROWS);
@@ -203,6 +204,11 @@ module kc_upd_lpm_tb;
   int unsigned entry_splits;
   int unsigned entry_merges;
   int unsigned roots_emptied;
+  int unsigned evacs;
+  int unsigned evac_moved;
+  int unsigned evac_lookups;
+  bit evac_watch;
+  kc_lpm_pivot_t evac_written[$];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -234,6 +240,7 @@ module kc_upd_lpm_tb;
       .ctrl_all_beats         (ctrl_all_beats),
       .ctrl_all_parity        (ctrl_all_parity),
       .ctrl_all_log_space     (ctrl_all_log_space),
+      .ctrl_lpm_txn_open      (txn_dirty),
       .lpm_ctrl_done          (lpm_ctrl_done),
       .lpm_ctrl_code          (lpm_ctrl_code),
       .lpm_ctrl_change        (lpm_ctrl_change),
@@ -576,6 +583,9 @@ module kc_upd_lpm_tb;
     e = exp_pipe[LKP_DEPTH-1];
     if (e.valid && (run_cycles > LKP_DEPTH)) begin
       lookups_checked++;
+      if (evac_watch) begin
+        evac_lookups++;
+      end
       if (e.hit) begin
         lookups_hit++;
       end
@@ -620,6 +630,19 @@ module kc_upd_lpm_tb;
             fail_count++;
             $display("FAIL l2 write to bank %0d row %0d, which committed entry %0d uses", b,
                      l2_row[b], i);
+          end
+        end
+      end
+    end
+  end
+
+  // pivots written while a split evacuation runs
+  always @(posedge clk) begin
+    if (evac_watch) begin
+      for (int b = 0; b < L2_BANKS; b++) begin
+        if (l2_req[b] && l2_gnt[b] && l2_write[b]) begin
+          for (int p = 0; p < L2_PIVOTS; p++) begin
+            if (l2_wdata[b][p].valid && l2_wdata[b][p].bkt_valid) evac_written.push_back(l2_wdata[b][p]);
           end
         end
       end
@@ -1260,7 +1283,8 @@ module kc_upd_lpm_tb;
     while (!lpm_ctrl_done) begin
       @(negedge clk);
       wait_count++;
-      if (wait_count > CMD_TIMEOUT) begin
+      // an evacuation walks every entry of the family twice
+      if (wait_count > ((op == OP_SET_SPLIT) ? EVAC_TIMEOUT : CMD_TIMEOUT)) begin
         $display("FAIL command timeout op=%h", op);
         $finish;
       end
@@ -1316,13 +1340,35 @@ module kc_upd_lpm_tb;
   task automatic set_split(input int target, input kc_rcode_e want);
     kc_rcode_e got;
     bit got_change;
+    int moving;
+    bit ipv6;
+    ipv6 = (target > split_model);
+    moving = (want == RC_OK) ? evac_count(target) : 0;
+    evac_written.delete();
+    evac_watch = 1'b1;
     send(OP_SET_SPLIT, 1'b0, '0, 0, '0, '0, target, got, got_change);
-    if ((got != want) || got_change) begin
+    evac_watch = 1'b0;
+    if ((got != want) || (got_change != (moving != 0))) begin
       fail_count++;
-      $display("FAIL set_split %0d: code %s, want %s", target, got.name(), want.name());
+      $display("FAIL set_split %0d: code %s change %0d, want %s change %0d", target, got.name(),
+               got_change, want.name(), moving != 0);
+    end
+    if ((got == RC_OK) && got_change) begin
+      evac_follow(ipv6, target);
+      if (int'(lpm_split) != split_model) begin
+        fail_count++;
+        $display("FAIL split register %0d moved before the settle, want %0d", lpm_split, split_model);
+      end
+      txn_dirty = 1'b1;
+      commit();
+      evacs++;
     end
     if (got == RC_OK) begin
       split_model = target;
+    end
+    if ((got != RC_OK) && (evac_written.size() != 0)) begin
+      fail_count++;
+      $display("FAIL set_split %0d refused after %0d pivot writes", target, evac_written.size());
     end
     if (int'(lpm_split) != split_model) begin
       fail_count++;
@@ -1330,18 +1376,91 @@ module kc_upd_lpm_tb;
     end
   endtask
 
-  // the split check of the model, every row between the two values free in both halves
+  // the split check of the model: a move over free rows always passes, and outside a transaction the live
+  // buckets of the rows that change family must fit in the free buckets beyond the new split
   function automatic kc_rcode_e split_expect(input int target);
     int lo;
     int hi;
+    int live;
+    int room;
     if (target > L3_ROWS) return RC_BAD_COMMAND;
+    lo   = (target < split_model) ? target : split_model;
+    hi   = (target < split_model) ? split_model : target;
+    live = 0;
+    for (int r = lo; r < hi; r++) begin
+      live += int'(row_used[0][r]) + int'(row_used[1][r]);
+    end
+    if (live == 0) return RC_OK;
+    if (txn_dirty) return RC_TABLE_FULL;
+    room = 0;
+    for (int r = 0; r < L3_ROWS; r++) begin
+      if ((target < split_model) && (r < target)) room += int'(!row_used[0][r]) + int'(!row_used[1][r]);
+      if ((target > split_model) && (r >= target)) room += int'(!row_used[0][r] && !row_used[1][r]);
+    end
+    return (evac_count(target) <= room) ? RC_OK : RC_TABLE_FULL;
+  endfunction
+
+  // buckets of the model's pivots in the rows that change family
+  function automatic int evac_count(input int target);
+    int lo;
+    int hi;
+    int n;
     lo = (target < split_model) ? target : split_model;
     hi = (target < split_model) ? split_model : target;
-    for (int r = lo; r < hi; r++) begin
-      if (row_used[0][r] || row_used[1][r]) return RC_TABLE_FULL;
+    n  = 0;
+    foreach (pv_o[p]) begin
+      if ((pv_o[p].bkt >= 0) && (pv_o[p].bkt / 2 >= lo) && (pv_o[p].bkt / 2 < hi)) n++;
     end
-    return RC_OK;
+    return n;
   endfunction
+
+  // the moved buckets must be exactly the lowest free ones beyond the new split, one per moved pivot; the
+  // pivot writes seen on the l2 ports say which pivot took which
+  task automatic evac_follow(input bit ipv6, input int target);
+    int lo;
+    int hi;
+    int want[$];
+    int got[$];
+    lo = ipv6 ? split_model : target;
+    hi = ipv6 ? target : split_model;
+    for (int r = 0; r < L3_ROWS; r++) begin
+      if (ipv6 && (r >= target) && !row_used[0][r] && !row_used[1][r]) want.push_back(2 * r);
+      for (int h = 0; h < L3_HALVES; h++) begin
+        if (!ipv6 && (r < target) && !row_used[h][r]) want.push_back(2 * r + h);
+      end
+    end
+    foreach (pv_o[p]) begin
+      if ((p[83] == ipv6) && (pv_o[p].bkt >= 0) && (pv_o[p].bkt / 2 >= lo) && (pv_o[p].bkt / 2 < hi)) begin
+        int moved_to;
+        moved_to = -1;
+        foreach (evac_written[i]) begin
+          if (make_pkey(ipv6, int'(evac_written[i].len), evac_written[i].key) == p) begin
+            moved_to = int'(evac_written[i].bkt);
+          end
+        end
+        if (moved_to < 0) begin
+          fail_count++;
+          $display("FAIL pivot /%0d %h kept bucket %0d in the rows that change family", pkey_len(p), p[75:0],
+                   pv_o[p].bkt);
+          continue;
+        end
+        got.push_back(moved_to);
+        bucket_release(ipv6, pv_o[p].bkt);
+        pv_o[p].bkt = moved_to;
+      end
+    end
+    got.sort();
+    while (want.size() > got.size()) want.pop_back();
+    if (got != want) begin
+      fail_count++;
+      $display("FAIL evacuation took buckets %p, want the lowest free %p", got, want);
+    end
+    foreach (got[i]) begin
+      row_used[got[i]%2][got[i]/2] = 1'b1;
+      if (ipv6) row_used[1][got[i]/2] = 1'b1;
+    end
+    evac_moved += got.size();
+  endtask
 
   task automatic walk_log(input bit abort);
     foreach (log_q[i]) begin
@@ -1927,7 +2046,69 @@ module kc_upd_lpm_tb;
     wait_cycles(100);
   endtask
 
+  // the split moves over live buckets of both families while lookups run
+  task automatic case_evac();
+    bit [63:0] base;
+    int top4;
+    int low6;
+    int target;
+    base = {$urandom, $urandom};
+    for (int i = 0; i < 360; i++) begin
+      bit ipv6;
+      bit [63:0] addr;
+      ipv6 = ((i % 3) == 2);
+      addr = base ^ ({$urandom, $urandom} >> ($urandom_range(24) + 8));
+      if (!ipv6) addr[31:0] = '0;
+      route(1, ipv6, 12'(600 + (i % 4)), ipv6 ? 24 + $urandom_range(40) : 12 + $urandom_range(20), addr,
+            16'($urandom));
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+
+    // down across the highest ipv4 buckets, then up across the lowest ipv6 buckets
+    for (int round = 0; round < 3; round++) begin
+      top4 = -1;
+      low6 = L3_ROWS;
+      for (int r = 0; r < split_model; r++) begin
+        if (row_used[0][r] || row_used[1][r]) top4 = r;
+      end
+      for (int r = L3_ROWS - 1; r >= split_model; r--) begin
+        if (row_used[0][r]) low6 = r;
+      end
+      if (top4 >= 16) begin
+        target = top4 - 2 - $urandom_range(6);
+        set_split(target, split_expect(target));
+      end
+      if (low6 < L3_ROWS - 16) begin
+        target = low6 + 3 + $urandom_range(6);
+        set_split(target, split_expect(target));
+      end
+      for (int i = 0; i < 24; i++) begin
+        route(1, (i % 2) == 1, 12'(600 + (i % 4)), 20 + $urandom_range(12), base ^ {$urandom, 32'd0},
+              16'($urandom));
+      end
+      commit();
+    end
+
+    // inside an open transaction only free rows can change family
+    route(1, 1'b0, 12'd604, 28, base, 16'h0801);
+    for (int r = split_model - 1; r >= 0; r--) begin
+      if (row_used[0][r] || row_used[1][r]) begin
+        set_split(r, split_expect(r));
+        break;
+      end
+    end
+    commit();
+
+    // no room beyond the new split: refused, and the maps and lookups are unchanged
+    set_split(1, split_expect(1));
+    set_split(L3_ROWS, split_expect(L3_ROWS));
+    check_maps();
+    wait_cycles(100);
+  endtask
+
   initial begin
+    evac_watch = 1'b0;
     lkp_run = 1'b0;
     fill_mode = 1'b0;
     trace = $test$plusargs("trace");
@@ -1986,6 +2167,7 @@ module kc_upd_lpm_tb;
     case_split();
     case_random(RANDOM_OPS);
     case_uncorrectable();
+    case_evac();
 
     wait_cycles(LKP_DEPTH + 8);
     lkp_run = 1'b0;
@@ -1998,6 +2180,8 @@ module kc_upd_lpm_tb;
              splits, rewrites, merges, default_hits);
     $display("entry splits %0d, entry merges %0d, roots emptied %0d, lookups answered by an l1 default %0d",
              entry_splits, entry_merges, roots_emptied, l1_default_hits);
+    $display("split evacuations %0d, buckets moved %0d, lookups checked during the moves %0d", evacs,
+             evac_moved, evac_lookups);
     for (int c = 0; c < RCODE_N; c++) begin
       $display("  code %s: %0d", kc_rcode_e'(c), code_seen[c]);
     end
@@ -2006,7 +2190,7 @@ module kc_upd_lpm_tb;
         (code_seen[RC_UNCORRECTABLE] < 3) || (code_seen[RC_BAD_COMMAND] == 0) ||
         (lookups_hit < 1000) || (pivots_removed == 0) || (entries_freed == 0) || (splits < 20) || (merges < 20) ||
         (default_hits < 100) || (entry_splits < 4) || (entry_merges < 2) || (roots_emptied == 0) ||
-        (l1_default_hits < 100)) begin
+        (l1_default_hits < 100) || (evacs < 4) || (evac_moved < 20) || (evac_lookups < 2000)) begin
       fail_count++;
       $display("FAIL coverage: a result code or the lookup hits were not reached");
     end
