@@ -1072,11 +1072,11 @@ buckets out of those rows in two passes over the L1 entries of the evacuated fam
 
 1. The check pass reads the L2 rows of each entry's current version and marks every pivot whose bucket lies in the
    rows that change family. It reads every marked bucket and writes nothing.
-2. The command fails when the marked buckets outnumber the free buckets of the family beyond the new split (free
-   halves of rows below it for IPv4, rows at or above it with both halves free for IPv6), or when an L2 bank has
-   fewer free rows than the entries with a marked pivot in that bank. It fails with ``UNCORRECTABLE`` when a pivot
-   of a row it read, or a slot of a marked bucket, is uncorrectable. A failed ``SET_SPLIT`` writes nothing and leaves
-   the split as it was.
+2. The command fails with ``TABLE_FULL`` when the marked buckets outnumber the free buckets of the family beyond
+   the new split (free halves of rows below it for IPv4, rows at or above it with both halves free for IPv6), or
+   when an L2 bank has fewer free rows than the entries with a marked pivot in that bank. It fails with
+   ``UNCORRECTABLE`` when a pivot of a row it read, or a slot of a marked bucket, is uncorrectable. A failed
+   ``SET_SPLIT`` writes nothing and leaves the split as it was.
 3. The move pass takes the marked pivots of each entry in order of bank and slot. Each marked bucket is copied
    unchanged into the lowest free bucket of its family beyond the new split (lowest row, then half 0 before half 1
    for IPv4). Every L2 row that holds a marked pivot is copied to the lowest free row of its bank with those pivots
@@ -1104,7 +1104,7 @@ The outcome can be checked from the receipt alone.
      - ``OK``
      - Committed epoch + 1
      - Moved at the settle
-   * - Not enough free buckets or L2 rows beyond the new split.
+   * - Too few free buckets beyond the new split, or too few free L2 rows.
      - ``TABLE_FULL``
      - Committed epoch
      - Unchanged
