@@ -50,9 +50,10 @@ class ClockReset {
   uint64_t cycle() const { return cycle_; }
   bool rst_n() const { return rst_n_; }
   int resets() const { return resets_; }
-  // a synchronizer that powers up low gives the flops behind it no reset edge, and the simulation
-  // keeps their random state and assertion history until the clock runs. the first two edges of
-  // the first reset are therefore not checked
+  // a synchronizer that powers up low gives the flops behind it no reset edge, so the outputs keep
+  // their random power-up state until the clock runs. the ports are checked from the third edge of
+  // the first reset, and assertions from the first edge, because every checker waits for a reset
+  // that it has seen itself
   bool power_up_settled() const { return resets_ > 1 || (resets_ == 1 && cycle_ > first_reset_cycle_ + 1); }
   uint64_t rise_cycle() const { return rise_cycle_; }
 

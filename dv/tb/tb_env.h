@@ -107,10 +107,9 @@ class Env {
     clock_.settle();
     const uint64_t now = clock_.cycle();
     if (!clock_.power_up_settled()) {
+      if (context_->gotError())
+        throw TestFail(format("assertion failed in the RTL in cycle %llu", (unsigned long long)now));
       clock_.close_cycle();
-      context_->gotError(false);
-      context_->gotFinish(false);
-      context_->errorCount(0);
       return;
     }
 

@@ -15,15 +15,27 @@ module kc_acl_ovf_win_chk
 
   localparam int QuietCycles = 6;
 
-  logic                   chk_live;
   logic [QuietCycles-1:0] chk_write_seen;
+
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  logic chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live       <= 1'b0;
       chk_write_seen <= '1;
     end else begin
-      chk_live       <= 1'b1;
+      chk_live       <= chk_reset_seen;
       chk_write_seen <= {chk_write_seen[QuietCycles-2:0], upd_ovf_we};
     end
   end

@@ -15,15 +15,27 @@ module kc_acl_win_chk
     input logic [ACL_SLOT_IDX_W-1:0] acl_hit_lane_slot_s11 [ACL_LANES]
 );
 
-  logic chk_live;
   logic [RULE_ID_W-1:0] chk_rule_s10[ACL_BANKS][ACL_SLOTS];
   logic [RULE_ID_W-1:0] chk_rule_s11[ACL_BANKS][ACL_SLOTS];
+
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  logic chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 

@@ -11,16 +11,28 @@ module kc_alpm_chk
     input logic [ EPOCH_W-1:0] epoch
 );
 
-  logic                accept_q   [LOOKUP_LATENCY];
-  logic [PV_TAG_W-1:0] tag_q      [LOOKUP_LATENCY];
-  logic                checking_q;
+  logic                accept_q              [LOOKUP_LATENCY];
+  logic [PV_TAG_W-1:0] tag_q                 [LOOKUP_LATENCY];
+
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                chk_reset_seen = 1'b0;
+  logic                checking_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
 
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checking_q <= 1'b0;
     end else begin
-      checking_q <= 1'b1;
+      checking_q <= chk_reset_seen;
     end
   end
 

@@ -29,7 +29,6 @@ module kc_em_lkp_chk
 
   logic [    AgeW-1:0]               chk_age;
   logic                              chk_full;
-  logic                              chk_live;
   logic                              chk_lookup_s4;
   logic                              chk_init_zero_s4;
   logic [EM_BANKS-1:0]               chk_req_vec;
@@ -47,12 +46,25 @@ module kc_em_lkp_chk
     end
   end
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  logic chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 

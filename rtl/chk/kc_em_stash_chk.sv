@@ -21,7 +21,6 @@ module kc_em_stash_chk
     input logic [  EM_RESULT_W-1:0] stash_em_lkp_result_s10
 );
 
-  logic                              chk_live;
   logic                              chk_full;
   logic            [    STASH_N-1:0] chk_match_prev;
   logic            [    STASH_N-1:0] chk_below_idx;
@@ -82,13 +81,26 @@ module kc_em_stash_chk
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  logic chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
       chk_full <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
       chk_full <= chk_live;
     end
   end

@@ -20,17 +20,29 @@ module kc_fifo_chk #(
 
   localparam logic [COUNT_W-1:0] CountFull = COUNT_W'(DEPTH);
 
-  logic                          chk_live;
   logic                          push;
   logic                          pop;
   logic [COUNT_W-1:0]            chk_level;
   logic [  DEPTH-1:0][WIDTH-1:0] chk_queue;
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                          chk_reset_seen = 1'b0;
+  logic                          chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 

@@ -95,7 +95,6 @@ module kc_hitmem_chk
     logic [HitRowW-1:0]  known;
   } chk_expect_t;
 
-  logic                          chk_live;
   logic                          chk_full;
   logic                          chk_set;
   logic                          chk_clr;
@@ -106,18 +105,31 @@ module kc_hitmem_chk
   logic           [HitAddrW-1:0] chk_op_addr;
   logic           [ HitRowW-1:0] chk_op_mask;
   logic           [ HitRowW-1:0] chk_op_bits;
-  logic           [ HitRowW-1:0] chk_model_data  [   HitDepth];
-  logic           [ HitRowW-1:0] chk_model_known [   HitDepth];
-  logic           [HitBitsW-1:0] chk_model_stash [    STASH_N];
+  logic           [ HitRowW-1:0] chk_model_data        [   HitDepth];
+  logic           [ HitRowW-1:0] chk_model_known       [   HitDepth];
+  logic           [HitBitsW-1:0] chk_model_stash       [    STASH_N];
   logic           [ STASH_N-1:0] chk_stash_known;
   logic                          chk_hit;
   logic                          chk_unmodeled;
   logic                          chk_scan_age;
   logic           [HitAddrW-1:0] chk_write_addr;
   chk_expect_t                   chk_write_c0;
-  chk_expect_t                   chk_write_line  [1:PipeDelay];
+  chk_expect_t                   chk_write_line        [1:PipeDelay];
   chk_expect_t                   chk_scan_c0;
-  chk_expect_t                   chk_scan_line   [1:PipeDelay];
+  chk_expect_t                   chk_scan_line         [1:PipeDelay];
+
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                          chk_reset_seen = 1'b0;
+  logic                          chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
 
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,7 +137,7 @@ module kc_hitmem_chk
       chk_live <= 1'b0;
       chk_full <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
       chk_full <= chk_live;
     end
   end

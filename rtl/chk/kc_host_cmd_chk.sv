@@ -35,7 +35,6 @@ module kc_host_cmd_chk
   localparam int RcptLevelW = $clog2(RCPT_FIFO_DEPTH + 1);
   localparam int BeatW = AXIS_DATA_W + 1;
 
-  logic                                  chk_live;
   logic                                  chk_cmd_in;
   logic                                  chk_cmd_out;
   logic                                  chk_rcpt_in;
@@ -46,12 +45,25 @@ module kc_host_cmd_chk
   logic [ CMD_FIFO_DEPTH-1:0][BeatW-1:0] chk_cmd_queue;
   logic [RCPT_FIFO_DEPTH-1:0][BeatW-1:0] chk_rcpt_queue;
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                                  chk_reset_seen = 1'b0;
+  logic                                  chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 
@@ -91,7 +103,7 @@ module kc_host_cmd_chk
 
   // quiet in reset and the cycle after
   a_reset_quiet :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!chk_reset_seen)
     !chk_live |-> !s_axis_cmd_tready && !m_axis_rcpt_tvalid && !cmd_upd_valid);
 
   a_control_known :

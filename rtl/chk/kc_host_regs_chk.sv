@@ -46,7 +46,6 @@ module kc_host_regs_chk
   localparam logic [AXIL_ADDR_W-1:0] AddrVersion = 16'h0004;
   localparam logic [AXIL_ADDR_W-1:0] AddrStatus = 16'h0008;
 
-  logic       chk_live;
   logic [1:0] chk_aw_pend;
   logic [1:0] chk_w_pend;
   logic [1:0] chk_ar_pend;
@@ -56,12 +55,25 @@ module kc_host_regs_chk
   logic       chk_ar_take;
   logic       chk_r_take;
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic       chk_reset_seen = 1'b0;
+  logic       chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 
@@ -86,7 +98,7 @@ module kc_host_regs_chk
 
   // quiet in reset and the cycle after
   a_reset_quiet :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!chk_reset_seen)
     !chk_live |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
                && !s_axi_bvalid && !s_axi_rvalid && !irq);
 

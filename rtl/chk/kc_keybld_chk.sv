@@ -34,7 +34,6 @@ module kc_keybld_chk
 
   logic [2:0] chk_age;
   logic       chk_full;
-  logic       chk_live;
 
   // cycles since reset, so that $past reaches only out-of-reset inputs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -45,12 +44,25 @@ module kc_keybld_chk
     end
   end
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  logic chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 

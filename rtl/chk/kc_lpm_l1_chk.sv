@@ -32,7 +32,6 @@ module kc_lpm_l1_chk
     kc_lpm_l1_ver_t           ver;
   } chk_answer_t;
 
-  logic                        chk_live;
   logic                        chk_full;
   kc_lpm_l1_entry_t            chk_entry_prev  [   L1_N];
   kc_lpm_l1_entry_t            chk_write_prev;
@@ -78,13 +77,26 @@ module kc_lpm_l1_chk
     return next;
   endfunction
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  logic chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
       chk_full <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
       chk_full <= chk_live;
     end
   end

@@ -36,22 +36,34 @@ module kc_lpm_lkp_chk
     logic [VRF_W-1:0] vrf;
   } chk_lookup_t;
 
-  logic                        chk_live;
   logic        [          4:0] chk_age;
   logic                        chk_full;
   chk_lookup_t                 chk_lookup_s4;
-  chk_lookup_t                 chk_line      [1:ResDelay];
+  chk_lookup_t                 chk_line              [1:ResDelay];
   logic        [ L2_BANKS-1:0] chk_l2_vec;
   logic        [L3_HALVES-1:0] chk_l3_vec;
   logic        [    L2ToRes:1] chk_l2_line;
   logic        [    L3ToRes:1] chk_l3_line;
+
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                        chk_reset_seen = 1'b0;
+  logic                        chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
 
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 

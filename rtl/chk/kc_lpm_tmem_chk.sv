@@ -31,18 +31,30 @@ module kc_lpm_tmem_chk
     input logic                mnt_stall
 );
 
-  logic                 chk_live;
   logic [ L2_BANKS-1:0] chk_l2_vec;
   logic [L3_HALVES-1:0] chk_l3_vec;
   logic                 chk_lookup_any;
   logic                 chk_own_table;
+
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                 chk_reset_seen = 1'b0;
+  logic                 chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
 
   // disable from a flop so that rst_n stays a pure asynchronous reset for lint
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 

@@ -75,7 +75,6 @@ module kc_tmem_bank_chk #(
 
   logic        [      1:0]             chk_age;
   logic                                chk_full;
-  logic                                chk_live;
   logic        [      1:0]             chk_writes;
   logic                                chk_take_write;
 
@@ -218,11 +217,24 @@ module kc_tmem_bank_chk #(
 
   assign chk_full = (chk_age == 2'(Latency));
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  logic chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 

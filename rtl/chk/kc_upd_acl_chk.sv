@@ -108,7 +108,19 @@ module kc_upd_acl_chk
        ((upd_ovf_entry.value & ~upd_ovf_entry.mask) == '0) &&
        (upd_ovf_entry.wide || (upd_ovf_entry.mask[ACL_KEY_WIDE_W-1:ACL_KEY_NARROW_W] == '0)));
 
-  assign reset_active = !rst_n;
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
+  assign reset_active = !rst_n || !chk_reset_seen;
 
   // a settle row that waits must be offered again unchanged
   always_ff @(posedge clk or negedge rst_n) begin

@@ -46,16 +46,28 @@ module kc_upd_audit_chk
     input logic [   AUDIT_BEAT_W-1:0] beat_last
 );
 
-  logic                       chk_live;
   logic                       chk_running;
   logic [AUDIT_BANKS_MAX-1:0] table_req;
   logic [                4:0] table_sel;
+
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                       chk_reset_seen = 1'b0;
+  logic                       chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 

@@ -30,7 +30,19 @@ module kc_upd_lpm_alloc_chk
   logic l3_take_free;
   logic l3_take_side;
 
-  assign reset_active = !rst_n;
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
+  assign reset_active = !rst_n || !chk_reset_seen;
 
   assign l3_take_free = l3_free_q[lpm_alloc_l3_take_bkt[0]][lpm_alloc_l3_take_bkt[L3_BKT_W-1:1]] &&
       (!lpm_alloc_l3_take_ipv6 || l3_free_q[1][lpm_alloc_l3_take_bkt[L3_BKT_W-1:1]]);

@@ -65,7 +65,20 @@ module kc_upd_lpm_chk
   assign lpm_esplit = (state_q == LPM_ESPLIT_OLD) || (state_q == LPM_ESPLIT_OLD_WAIT) ||
       (state_q == LPM_ESPLIT_NEW) || (state_q == LPM_ESPLIT_NEW_WAIT) || (state_q == LPM_EMERGE_PARENT) ||
       (state_q == LPM_EMERGE_CHILD) || (state_q == LPM_EMERGE_WAIT);
-  assign reset_active = !rst_n;
+
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
+  assign reset_active = !rst_n || !chk_reset_seen;
 
   // written route slots carry the open transaction's tag, settled slots no pending state; a whole new
   // bucket of a split holds committed routes, because only the next version can reach it

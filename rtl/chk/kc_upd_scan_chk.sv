@@ -33,7 +33,6 @@ module kc_upd_scan_chk
   localparam int RowSteps = EM_BANKS * EM_ROWS;
   localparam int StepsPerPass = RowSteps + STASH_N;
 
-  logic                chk_live;
 
   // the read in flight
   logic                chk_busy;
@@ -54,11 +53,24 @@ module kc_upd_scan_chk
   logic [         1:0] chk_step_limit;
   logic                chk_take;
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                chk_reset_seen = 1'b0;
+  logic                chk_live = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live <= 1'b0;
     end else begin
-      chk_live <= 1'b1;
+      chk_live <= chk_reset_seen;
     end
   end
 
