@@ -1,22 +1,35 @@
 Formal verification
 ===================
 
-Four units are proved with SymbiYosys: the FIFO, one table-memory bank, the exact-match stash and the host command
-and receipt queues. The properties are those that random simulation reaches least reliably. They cover order and
-loss in queues, ownership of a memory port between the lookup and the maintenance path, the contents of a row through
-read-modify-write, forwarding and read sharing, and the time a write takes when its port is free.
+Two kinds of unit are proved with SymbiYosys. The FIFO, one table-memory bank, the exact-match stash and the host
+command and receipt queues are the properties that random simulation reaches least reliably: order and loss in
+queues, ownership of a memory port between the lookup and the maintenance path, the contents of a row through
+read-modify-write, forwarding and read sharing, and the time a write takes when its port is free. The SECDED encoder
+and decoder, the ACL lane winner and 17-way merge, the L2 longest-pivot select and the port-range checkers are
+proved against an independent reference in the harness, for every input the unit can see.
 
 Each property is written twice under one name. The harness in ``dv/formal`` states it as a clocked assertion of a
 single expression, which is the form Yosys reads through ``read_slang``. The bound checker in ``rtl/chk`` states it
 as a concurrent assertion, so every Verilator run that binds the checker evaluates it as well. The checkers hold
 further assertions with no formal counterpart, such as X checks and the rules that a unit's neighbours must keep.
 
+Every checker arms its assertions only after it has seen its own reset. A flag (``chk_reset_seen``) is set while
+``rst_n`` is low, and the usual ``chk_live`` flop, which disables the assertions, rises at the first edge after the
+reset ends. Both flags power up low through their declarations. Note that a reset synchronizer that powers up low
+gives the flops behind it no reset edge in simulation, so the flops keep their random power-up state up to the first
+clock edge. A checker that waits for a reset it has seen never evaluates that state, so the top-level harness checks
+assertions from the first clock edge with every simulator seed. A failure in any edge, the first one included, ends
+the test with ``assertion failed in the RTL in cycle`` *n*. The harness still starts its own port checks at the third
+edge of the first reset.
+
 Harnesses
 ---------
 
 A harness instantiates the unit, leaves every input free and assumes only a reset in the first cycle. The bank
 harness also assumes that the init sweep, if any, takes a prefix of the run right after reset, as ``kc_tmem`` drives
-it. Expected values come from a reference model in the harness, never from the unit.
+it. The range-checker harness assumes that the stage 3 valid bit is the stage 2 valid bit of the cycle before, as
+the key builder registers it, and compares from the first lookup that reaches stage 4, because the range checker has
+no reset. Expected values come from a reference model in the harness, never from the unit.
 
 .. list-table::
    :header-rows: 1
@@ -32,6 +45,18 @@ it. Expected values come from a reference model in the harness, never from the u
      - A shadow of one watched row, see below.
    * - ``kc_em_stash_fv``
      - One watched entry, its previous value, and whether it answers the lookup of the compare cycle.
+   * - ``kc_secded_fv``
+     - A Hamming code derived from the bit positions (data bits on every position from 3 up that is not a power of
+       two, check bit *i* over the positions with bit *i* set, overall parity on top), and its syndrome decoder.
+   * - ``kc_acl_lane_fv``
+     - A linear scan of the eight slots of the lane, bank 0 first, that takes a later hit only with a higher
+       priority, or an equal priority and a lower rule ID.
+   * - ``kc_acl_merge_fv``
+     - The same scan over lanes 0 to 15 and then the overflow winner.
+   * - ``kc_lpm_l2_fv``
+     - The 64 pivots of the compare cycle and whether each matches the lookup key.
+   * - ``kc_range_chk_fv``
+     - The 16-bit field read from the parse vector rotated left by the configured byte, and the bounds.
 
 A watched row or entry is a register without reset that keeps its value. The solver picks it once for each run, so
 a proof holds for every row or entry.
@@ -76,7 +101,10 @@ harness. Yosys checks a clocked assertion against the values of the previous ste
 induction over *d* - 1 steps.
 
 The stash and the host queues are proved at their full size, because the package fixes the number of stash entries
-and the queue depths. Every proof is complete at its size, and none is bounded.
+and the queue depths. The reference proofs are also at full size: every codeword width of the design, the two banks
+of a lane, the 17 merge candidates, the 64 pivots of the L2 select and the 16 range checkers. Their pipelines are
+short and have no feedback apart from result registers that hold a miss, so k-induction over the pipeline length
+proves them without lemmas. Every proof is complete at its size, and none is bounded.
 
 .. list-table::
    :header-rows: 1
@@ -107,10 +135,41 @@ and the queue depths. Every proof is complete at its size, and none is bounded.
      - ``cmd``, ``rcpt``
      - k-induction, depth 2
      - 39 s, 30 s
+   * - ``kc_secded``
+     - ``DATA_W`` 36, 58, 103, 123 and 380
+     - ``w36`` to ``w380``
+     - one step, depth 2
+     - 2 s, 2 s, 4 s, 5 s, 12 s
+   * - ``kc_acl_lane``
+     - two banks of four 380-bit slots
+     - ``prove``
+     - k-induction, depth 4
+     - 9 s
+   * - ``kc_acl_merge``
+     - 16 lanes and the overflow winner
+     - ``prove``
+     - k-induction, depth 12
+     - 2 min
+   * - ``kc_lpm_l2``
+     - four banks of 16 pivots
+     - ``prove``
+     - k-induction, depth 3
+     - 5 min
+   * - ``kc_range_chk``
+     - 16 checkers over a 512-bit vector
+     - ``prove``
+     - k-induction, depth 4
+     - 3 min
 
-Each sby file also has a ``cover`` task, which must reach every cover statement of its harness: depth 16 for the
-FIFO (at ``DEPTH`` 4, under 1 s), 24 for the bank (6 s), 6 for the stash (32 s) and 70 for the host queues (8 s).
-The times were measured with ``make formal`` on 8 hardware threads, which takes under 2 minutes in all.
+Each sby file other than ``kc_secded.sby`` also has a ``cover`` task, which must reach every cover statement of its
+harness: depth 16 for the FIFO (at ``DEPTH`` 4, under 1 s), 24 for the bank (6 s), 6 for the stash (32 s) and 70 for
+the host queues (8 s). The covers of the reference harnesses reach a winner in the second bank of a lane (depth 6),
+an overflow winner through the merge (depth 14), a pivot default picked by the L2 select (depth 16) and a hit on a
+field that wraps past the last byte of the parse vector (depth 5).
+
+The times of the first four units were measured with ``make formal`` on 8 hardware threads. The reference proofs and
+covers were timed one task at a time with ``sby`` on a shared machine that was running other builds, with a load
+average between 13 and 30 on its 8 threads, and have not been timed inside ``make formal``.
 
 Running
 -------
@@ -265,10 +324,120 @@ An entry answers a lookup when it is visible at the lookup's epoch parity and it
 The write port takes precedence over a settle or an abort for the entry it writes. The covers reach a settle of a
 pending add, an abort of a pending delete, and a hit whose result was rewritten after the compare cycle.
 
+SECDED properties
+-----------------
+
+Proved on ``kc_secded_enc`` and ``kc_secded_dec`` for every codeword width of the design: 36 data bits (VRF
+defaults), 58 (L3 routes), 103 (exact-match slots), 123 (L2 pivots) and 380 (ACL slots). Asserted in
+``kc_secded_chk``, which binds to every table-memory bank and checks its lookup and maintenance decoders and its
+write encoders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - ``a_enc_reference``
+     - The codeword equals the reference code of the data.
+   * - ``a_dec_reference``
+     - For every received word, the data and both flags equal those of the reference decoder. The checker states it
+       without the original data: a word with no flag is the codeword of its data, a corrected word is one bit away
+       from the codeword of its data, and an uncorrectable word has odd parity and a syndrome past the last position,
+       or even parity and a nonzero syndrome.
+   * - ``a_clean``
+     - A codeword decodes to its data with neither flag.
+
+The reference decoder flips the data bit whose position the syndrome names when the parity of the whole word is
+odd, reports a corrected word for any syndrome up to the last position, and an uncorrectable word otherwise. One
+flipped bit gives its own position as syndrome with odd parity, and two flipped bits give the sum modulo 2 of two
+distinct positions, which is not zero, with even parity. Every single-bit error is therefore corrected and every
+double-bit error flagged. The round trip itself (encode, flip, decode) is not given to the solver, because the
+cancellation of the data bits in the syndrome is a parity argument that SAT solvers do not finish at 58 bits or more
+in 5 minutes.
+
+ACL winner properties
+---------------------
+
+Proved on ``kc_acl_lane`` and ``kc_acl_merge`` and asserted in ``kc_acl_lane_chk`` and ``kc_acl_merge_chk``, which bind
+to the 16 lanes and the merge of the lookup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - ``a_lane_result``
+     - The lane result in stage 11 is the rule the scan finds among the visible slots of the rows read, matched
+       under each bank's mask and not uncorrectable, with every field of the compare cycle, or zero on a miss.
+   * - ``a_lane_location``
+     - The bank and slot reported for a hit are those of the rule the scan finds.
+   * - ``a_lane_idle``
+     - Without a lookup the lane result is zero.
+   * - ``a_lane_err``
+     - The lane error flag in stage 10 is set exactly when a slot read for a lookup was uncorrectable.
+   * - ``a_merge_result``
+     - The result in stage 19 is the rule the scan finds among the 16 lane results of stage 11 and the overflow winner
+       of stage 10, with the error flag of any lane of that lookup, or zero without a lookup.
+
+Equal priority and rule ID go to the lower position in both scans, and the banks win over the overflow winner.
+
+L2 select properties
+--------------------
+
+Proved on ``kc_lpm_lkp`` for the select of stages 13 and 14 and asserted in ``kc_lpm_l2_chk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - ``a_l2_match``
+     - A pivot matches exactly when its bank was read, it is valid and not uncorrectable, and its top ``len`` bits
+       equal those of the lookup key (watched pivot).
+   * - ``a_l2_hit``
+     - The select hits exactly when a pivot matched.
+   * - ``a_l2_longest``
+     - No matching pivot is longer than the one picked, and one of that length matched.
+   * - ``a_l2_pivot``
+     - The bucket and the default are those of the first matching pivot of that length, bank 0 first. The default
+       counts only for a pivot of at least 12 bits.
+
+The last three properties together state the result of a linear scan that takes a later pivot only when it is
+strictly longer. They are written in this form because the solver does not finish a direct comparison of the
+two-level tree with a 64-step scan in 10 minutes. The checker compares with the linear scan itself.
+
+Range-checker properties
+------------------------
+
+Proved on ``kc_range_chk`` and asserted in ``kc_range_hits_chk``, which binds to the key builder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - ``a_range_hits``
+     - Each hit bit in stage 4 is set exactly when the checker is enabled, the profile's range mask selects it and
+       the field at the configured byte lies within the bounds, both included. The field, the bounds and the mask
+       are those of stage 2. The bits hold while no lookup passes.
+
+Selects without a proof
+-----------------------
+
+The L1 longest-pivot select of ``kc_lpm_l1`` and the overflow winner tree of ``kc_acl_ovf`` have no proof. Both read
+flop arrays of 512 and 256 entries that neither module can shrink through a parameter, and a full-size run of the L1
+harness did not finish its elaboration and first induction step within 25 minutes. Their results are compared with a
+linear scan of the compare cycle in simulation, by ``a_result`` of ``kc_lpm_l1_chk`` and of ``kc_acl_ovf_chk``.
+
 Faults rejected
 ---------------
 
-Each of the following one-line faults makes its proof fail. A bounded run from reset gives a trace for every one.
+Each of the following one-line faults makes its proof fail. A bounded run from reset gives a trace for every one
+except the lane fault, whose induction fails without a trace at the depth of the proof.
 
 .. list-table::
    :header-rows: 1
@@ -304,3 +473,15 @@ Each of the following one-line faults makes its proof fail. A bounded run from r
    * - ``kc_host_cmd``
      - ``tlast`` of receipts dropped
      - ``a_rcpt_order``
+   * - ``kc_secded_dec``
+     - Syndrome of the last position taken as out of range (``DATA_W`` 58)
+     - ``a_dec_reference``
+   * - ``kc_acl_lane``
+     - A pair of slots with equal rule IDs goes to the second slot
+     - undecided, no trace within depth 4
+   * - ``kc_acl_merge``
+     - A full tie goes to the later candidate
+     - ``a_merge_result``
+   * - ``kc_range_chk``
+     - Upper bound excluded
+     - ``a_range_hits``

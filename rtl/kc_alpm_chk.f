@@ -41,3 +41,9 @@ rtl/chk/kc_upd_em_move_chk.sv
 rtl/chk/kc_hit_bind.sv
 rtl/chk/kc_alpm_chk.sv
 rtl/chk/kc_alpm_bind.sv
+rtl/chk/kc_secded_chk.sv
+rtl/chk/kc_acl_lane_chk.sv
+rtl/chk/kc_acl_merge_chk.sv
+rtl/chk/kc_lpm_l2_chk.sv
+rtl/chk/kc_range_hits_chk.sv
+rtl/chk/kc_reference_bind.sv

@@ -1,5 +1,5 @@
 # formal proofs with SymbiYosys, one sby file per unit, its default tasks in parallel
-FORMAL_UNITS := kc_fifo kc_tmem_bank kc_em_stash kc_host_cmd
+FORMAL_UNITS := kc_fifo kc_tmem_bank kc_em_stash kc_host_cmd kc_secded kc_acl_lane kc_acl_merge kc_lpm_l2 kc_range_chk
 FORMAL_OUT = $(abspath $(BUILD))/formal
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_UNITS))
