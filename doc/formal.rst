@@ -1,8 +1,8 @@
 Formal verification
 ===================
 
-Two kinds of unit are proved with SymbiYosys. The FIFO, one table-memory bank, the exact-match stash and the host
-command and receipt queues are the properties that random simulation reaches least reliably: order and loss in
+Two kinds of unit are proved with SymbiYosys. For the FIFO, one table-memory bank, the exact-match stash and the host
+command and receipt queues, the proofs cover what random simulation reaches least reliably: order and loss in
 queues, ownership of a memory port between the lookup and the maintenance path, the contents of a row through
 read-modify-write, forwarding and read sharing, and the time a write takes when its port is free. The SECDED encoder
 and decoder, the ACL lane winner and 17-way merge, the L2 longest-pivot select and the port-range checkers are
@@ -12,10 +12,12 @@ Each property is written twice under one name. The harness in ``dv/formal`` stat
 single expression, which is the form Yosys reads through ``read_slang``. The bound checker in ``rtl/chk`` states it
 as a concurrent assertion, so every Verilator run that binds the checker evaluates it as well. The checkers hold
 further assertions with no formal counterpart, such as X checks and the rules that a unit's neighbours must keep.
+The SECDED and L2 checkers state some properties in another form, as their sections describe.
 
 Every checker arms its assertions only after it has seen its own reset. A flag (``chk_reset_seen``) is set while
-``rst_n`` is low, and the usual ``chk_live`` flop, which disables the assertions, rises at the first edge after the
-reset ends. Both flags power up low through their declarations. Note that a reset synchronizer that powers up low
+``rst_n`` is low and powers up low through its declaration. The ``chk_live`` flop that disables the assertions also
+powers up low and rises at the first edge after a seen reset ends. The update-engine checkers disable their
+assertions through ``reset_active``, which is high in reset and until a reset has been seen. Note that a reset synchronizer that powers up low
 gives the flops behind it no reset edge in simulation, so the flops keep their random power-up state up to the first
 clock edge. A checker that waits for a reset it has seen never evaluates that state, so the top-level harness checks
 assertions from the first clock edge with every simulator seed. A failure in any edge, the first one included, ends
@@ -329,8 +331,8 @@ SECDED properties
 
 Proved on ``kc_secded_enc`` and ``kc_secded_dec`` for every codeword width of the design: 36 data bits (VRF
 defaults), 58 (L3 routes), 103 (exact-match slots), 123 (L2 pivots) and 380 (ACL slots). Asserted in
-``kc_secded_chk``, which binds to every table-memory bank and checks its lookup and maintenance decoders and its
-write encoders.
+``kc_secded_chk``, which binds to every table-memory bank and checks its write encoders, its lookup decoders
+(``a_dec_reference``) and its maintenance decoders (``a_mnt_dec_reference``).
 
 .. list-table::
    :header-rows: 1
