@@ -141,27 +141,27 @@ proves them without lemmas. Every proof is complete at its size, and none is bou
      - ``DATA_W`` 36, 58, 103, 123 and 380
      - ``w36`` to ``w380``
      - one step, depth 2
-     - 2 s, 2 s, 4 s, 5 s, 12 s
+     - 6 s, 10 s, 13 s, 14 s, 30 s
    * - ``kc_acl_lane``
      - two banks of four 380-bit slots
      - ``prove``
      - k-induction, depth 4
-     - 9 s
+     - 15 s
    * - ``kc_acl_merge``
      - 16 lanes and the overflow winner
      - ``prove``
      - k-induction, depth 12
-     - 2 min
+     - 85 s
    * - ``kc_lpm_l2``
      - four banks of 16 pivots
      - ``prove``
      - k-induction, depth 3
-     - 5 min
+     - 123 s
    * - ``kc_range_chk``
      - 16 checkers over a 512-bit vector
      - ``prove``
      - k-induction, depth 4
-     - 3 min
+     - 142 s
 
 Each sby file other than ``kc_secded.sby`` also has a ``cover`` task, which must reach every cover statement of its
 harness: depth 16 for the FIFO (at ``DEPTH`` 4, under 1 s), 24 for the bank (6 s), 6 for the stash (32 s) and 70 for
@@ -169,9 +169,10 @@ the host queues (8 s). The covers of the reference harnesses reach a winner in t
 an overflow winner through the merge (depth 14), a pivot default picked by the L2 select (depth 16) and a hit on a
 field that wraps past the last byte of the parse vector (depth 5).
 
-The times of the first four units were measured with ``make formal`` on 8 hardware threads. The reference proofs and
-covers were timed one task at a time with ``sby`` on a shared machine that was running other builds, with a load
-average between 13 and 30 on its 8 threads, and have not been timed inside ``make formal``.
+The times of the first four units were measured with ``make formal`` on 8 hardware threads. The reference proofs
+were timed with ``make formal-<unit>``, one unit at a time, on a shared machine that was running other builds with a
+load average between 13 and 30 on its 8 threads. Their covers took 6 s (lane), 5 s (merge), 112 s (L2 select) and
+13 s (range checkers) in the same runs.
 
 Running
 -------
