@@ -46,3 +46,9 @@ rtl/chk/kc_alpm_chk.sv
 rtl/chk/kc_alpm_bind.sv
 rtl/chk/kc_cover.sv
 rtl/chk/kc_cover_bind.sv
+rtl/chk/kc_secded_chk.sv
+rtl/chk/kc_acl_lane_chk.sv
+rtl/chk/kc_acl_merge_chk.sv
+rtl/chk/kc_lpm_l2_chk.sv
+rtl/chk/kc_range_hits_chk.sv
+rtl/chk/kc_reference_bind.sv
