@@ -1031,6 +1031,13 @@ A new bucket is taken at the lowest free L3 row of its family, in half 0 before 
 bucket of a split is taken at the highest free row, in half 1 before half 0 for IPv4. An IPv6 bucket takes both
 halves of its row. Rows, buckets and L1 entries taken by an aborted transaction are freed by the abort.
 
+An L2 row or L3 bucket that is freed keeps its old words until the transaction ends. The settle or abort that ends
+it then writes every row and bucket freed during the transaction empty (all words zero, one row write each, on the
+maintenance ports), and it is not complete until these writes are done. The next command therefore finds every free
+row and bucket empty, and an audit of L2 or L3 counts exactly the pivots and routes that lookups can reach. A row
+or bucket that a later command of the same transaction takes again is written whole by that command and is not
+cleared.
+
 Defaults
 ^^^^^^^^
 

@@ -53,6 +53,7 @@ rtl/upd/kc_upd_lpm_esplit.sv
 rtl/upd/kc_upd_lpm_l1def.sv
 rtl/upd/kc_upd_lpm_emerge.sv
 rtl/upd/kc_upd_lpm_plan.sv
+rtl/upd/kc_upd_lpm_clear.sv
 rtl/upd/kc_upd_lpm_settle.sv
 rtl/upd/kc_upd_lpm.sv
 rtl/upd/kc_upd_acl_cfg.sv

@@ -15,6 +15,7 @@ rtl/chk/kc_upd_txn_chk.sv
 rtl/chk/kc_upd_bind.sv
 rtl/chk/kc_upd_lpm_chk.sv
 rtl/chk/kc_upd_lpm_alloc_chk.sv
+rtl/chk/kc_upd_lpm_clear_chk.sv
 rtl/chk/kc_upd_lpm_bind.sv
 rtl/chk/kc_upd_acl_chk.sv
 rtl/chk/kc_upd_acl_bind.sv

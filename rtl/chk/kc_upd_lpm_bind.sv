@@ -21,6 +21,8 @@ bind kc_upd_lpm kc_upd_lpm_chk u_kc_upd_lpm_chk (
     .upd_tmem_l2_mnt_req   (upd_tmem_l2_mnt_req),
     .upd_tmem_l2_mnt_write (upd_tmem_l2_mnt_write),
     .upd_tmem_l2_mnt_row   (upd_tmem_l2_mnt_row),
+    .upd_tmem_l2_mnt_wmask (upd_tmem_l2_mnt_wmask),
+    .upd_tmem_l2_mnt_wdata (upd_tmem_l2_mnt_wdata),
     .tmem_upd_l2_mnt_gnt   (tmem_upd_l2_mnt_gnt),
     .upd_tmem_l3_mnt_req   (upd_tmem_l3_mnt_req),
     .upd_tmem_l3_mnt_write (upd_tmem_l3_mnt_write),
@@ -59,4 +61,18 @@ bind kc_upd_lpm_alloc kc_upd_lpm_alloc_chk u_kc_upd_lpm_alloc_chk (
     .l2_release_q             (l2_release_q),
     .l3_free_q                (l3_free_q),
     .split_q                  (split_q)
+);
+
+bind kc_upd_lpm_clear kc_upd_lpm_clear_chk #(
+    .ROWS(ROWS)
+) u_kc_upd_lpm_clear_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .alloc_clear_event (alloc_clear_event),
+    .alloc_clear_free_q(alloc_clear_free_q),
+    .clear_port_issue  (clear_port_issue),
+    .clear_port_row    (clear_port_row),
+    .clear_settle_busy (clear_settle_busy),
+    .clear_settle_empty(clear_settle_empty),
+    .dirty_q           (dirty_q)
 );

@@ -33,6 +33,8 @@ module kc_upd_lpm_chk
     input logic                               upd_tmem_l2_mnt_req   [ L2_BANKS],
     input logic                               upd_tmem_l2_mnt_write [ L2_BANKS],
     input logic            [    L2_ROW_W-1:0] upd_tmem_l2_mnt_row   [ L2_BANKS],
+    input logic            [   L2_PIVOTS-1:0] upd_tmem_l2_mnt_wmask [ L2_BANKS],
+    input kc_lpm_l2_row_t                     upd_tmem_l2_mnt_wdata [ L2_BANKS],
     input logic                               tmem_upd_l2_mnt_gnt   [ L2_BANKS],
     input logic                               upd_tmem_l3_mnt_req   [L3_HALVES],
     input logic                               upd_tmem_l3_mnt_write [L3_HALVES],
@@ -195,8 +197,10 @@ module kc_upd_lpm_chk
     a_req_hold :
     assert property (wait_q |-> upd_tmem_l2_mnt_req[b] && (upd_tmem_l2_mnt_row[b] == row_q) &&
         (upd_tmem_l2_mnt_write[b] == write_q));
+    // outside a command only the clearing of a freed row writes, and it writes the whole row empty
     a_write_apply :
-    assert property (upd_tmem_l2_mnt_req[b] && upd_tmem_l2_mnt_write[b] |-> lpm_apply || lpm_esplit);
+    assert property (upd_tmem_l2_mnt_req[b] && upd_tmem_l2_mnt_write[b] |-> lpm_apply || lpm_esplit ||
+        (lpm_idle && (upd_tmem_l2_mnt_wmask[b] == '1) && (upd_tmem_l2_mnt_wdata[b] == '0)));
   end
 
   for (genvar h = 0; h < L3_HALVES; h++) begin : g_l3

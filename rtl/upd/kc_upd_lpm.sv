@@ -136,10 +136,7 @@ module kc_upd_lpm
   logic                                                      cmd_vrf_issue;
   logic                                                      cmd_vrf_write;
   logic               [     L2_BANKS-1:0]                    l2_idle;
-  // l2 reads finish together and are waited for as a group
-  /* verilator lint_off UNUSEDSIGNAL */
   logic               [     L2_BANKS-1:0]                    l2_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   kc_lpm_l2_row_t                                            l2_rdata               [ L2_BANKS];
   logic               [     L2_BANKS-1:0][    L2_PIVOTS-1:0] l2_rerr;
   logic               [    L3_HALVES-1:0]                    l3_idle;
@@ -159,6 +156,13 @@ module kc_upd_lpm
   logic               [     L3_ROW_W-1:0]                    settle_l3_row          [L3_HALVES];
   logic               [     L3_SLOTS-1:0]                    settle_l3_wmask        [L3_HALVES];
   kc_lpm_l3_row_t                                            settle_l3_wdata        [L3_HALVES];
+  logic                                                      settle_l2_issue        [ L2_BANKS];
+  logic               [     L2_ROW_W-1:0]                    settle_l2_row          [ L2_BANKS];
+  logic                                                      alloc_settle_event;
+  logic               [     L2_BANKS-1:0][      L2_ROWS-1:0] alloc_settle_l2_free_d;
+  logic               [     L2_BANKS-1:0][      L2_ROWS-1:0] alloc_settle_l2_free_q;
+  logic               [      L3_ROWS-1:0]                    alloc_settle_l3_free_d [L3_HALVES];
+  logic               [      L3_ROWS-1:0]                    alloc_settle_l3_free_q [L3_HALVES];
   logic                                                      settle_vrf_issue;
   logic                                                      settle_vrf_write;
   logic               [        VRF_W-1:0]                    settle_vrf_row;
@@ -624,7 +628,12 @@ module kc_upd_lpm
       .alloc_lpm_l3_bkt_top(alloc_l3_bkt_top),
       .alloc_lpm_l3_private(alloc_l3_private),
       .alloc_lpm_split_ok(alloc_split_ok),
-      .alloc_lpm_split(split)
+      .alloc_lpm_split(split),
+      .alloc_settle_event(alloc_settle_event),
+      .alloc_settle_l2_free_d(alloc_settle_l2_free_d),
+      .alloc_settle_l2_free_q(alloc_settle_l2_free_q),
+      .alloc_settle_l3_free_d(alloc_settle_l3_free_d),
+      .alloc_settle_l3_free_q(alloc_settle_l3_free_q)
   );
 
   assign upd_all_lpm_split = split;
@@ -996,11 +1005,11 @@ module kc_upd_lpm
     ) u_port (
         .clk(clk),
         .rst_n(rst_n),
-        .lpm_port_issue(cmd_l2_issue[b]),
-        .lpm_port_write(cmd_l2_write),
-        .lpm_port_row(cmd_l2_row[b]),
+        .lpm_port_issue(cmd_l2_issue[b] || settle_l2_issue[b]),
+        .lpm_port_write(cmd_l2_write || settle_l2_issue[b]),
+        .lpm_port_row(settle_l2_issue[b] ? settle_l2_row[b] : cmd_l2_row[b]),
         .lpm_port_wmask('1),
-        .lpm_port_wdata     (emerge_parent ? emerge_l2_data[b] :
+        .lpm_port_wdata     (settle_l2_issue[b] ? '0 : emerge_parent ? emerge_l2_data[b] :
                              ((esplit_old || esplit_new) ? esplit_l2_data[b] : plan_l2_data[b])),
         .port_lpm_idle(l2_idle[b]),
         .port_lpm_done(l2_done[b]),
@@ -1094,30 +1103,42 @@ module kc_upd_lpm
 
   // settle and abort of logged rows
   kc_upd_lpm_settle u_settle (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .lpm_settle_enable    (state_q == LPM_IDLE),
-      .ctrl_lpm_settle_valid(ctrl_lpm_settle_valid),
-      .ctrl_all_settle_abort(ctrl_all_settle_abort),
-      .ctrl_all_settle_row  (ctrl_all_settle_row),
-      .lpm_ctrl_settle_ready(lpm_ctrl_settle_ready),
-      .lpm_ctrl_settle_idle (lpm_ctrl_settle_idle),
-      .settle_l3_issue      (settle_l3_issue),
-      .settle_l3_write      (settle_l3_write),
-      .settle_l3_row        (settle_l3_row),
-      .settle_l3_wmask      (settle_l3_wmask),
-      .settle_l3_wdata      (settle_l3_wdata),
-      .l3_settle_done       (l3_done),
-      .l3_settle_rdata      (l3_rdata),
-      .l3_settle_rerr       (l3_rerr),
-      .settle_vrf_issue     (settle_vrf_issue),
-      .settle_vrf_write     (settle_vrf_write),
-      .settle_vrf_row       (settle_vrf_row),
-      .settle_vrf_wmask     (settle_vrf_wmask),
-      .settle_vrf_wdata     (settle_vrf_wdata),
-      .vrf_settle_done      (vrf_done),
-      .vrf_settle_rdata     (vrf_rdata),
-      .vrf_settle_rerr      (vrf_rerr)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lpm_settle_enable     (state_q == LPM_IDLE),
+      .ctrl_lpm_settle_valid (ctrl_lpm_settle_valid),
+      .ctrl_all_settle_abort (ctrl_all_settle_abort),
+      .ctrl_all_settle_row   (ctrl_all_settle_row),
+      .lpm_ctrl_settle_ready (lpm_ctrl_settle_ready),
+      .lpm_ctrl_settle_idle  (lpm_ctrl_settle_idle),
+      .ctrl_all_txn_settle   (ctrl_all_txn_settle),
+      .ctrl_all_txn_abort    (ctrl_all_txn_abort),
+      .alloc_settle_event    (alloc_settle_event),
+      .alloc_settle_l2_free_d(alloc_settle_l2_free_d),
+      .alloc_settle_l2_free_q(alloc_settle_l2_free_q),
+      .alloc_settle_l3_free_d(alloc_settle_l3_free_d),
+      .alloc_settle_l3_free_q(alloc_settle_l3_free_q),
+      .settle_l2_issue       (settle_l2_issue),
+      .settle_l2_row         (settle_l2_row),
+      .l2_settle_idle        (l2_idle),
+      .l2_settle_done        (l2_done),
+      .settle_l3_issue       (settle_l3_issue),
+      .settle_l3_write       (settle_l3_write),
+      .settle_l3_row         (settle_l3_row),
+      .settle_l3_wmask       (settle_l3_wmask),
+      .settle_l3_wdata       (settle_l3_wdata),
+      .l3_settle_idle        (l3_idle),
+      .l3_settle_done        (l3_done),
+      .l3_settle_rdata       (l3_rdata),
+      .l3_settle_rerr        (l3_rerr),
+      .settle_vrf_issue      (settle_vrf_issue),
+      .settle_vrf_write      (settle_vrf_write),
+      .settle_vrf_row        (settle_vrf_row),
+      .settle_vrf_wmask      (settle_vrf_wmask),
+      .settle_vrf_wdata      (settle_vrf_wdata),
+      .vrf_settle_done       (vrf_done),
+      .vrf_settle_rdata      (vrf_rdata),
+      .vrf_settle_rerr       (vrf_rerr)
   );
 
 endmodule

@@ -39,7 +39,13 @@ module kc_upd_lpm_alloc
     output logic [L3_BKT_W-1:0] alloc_lpm_l3_bkt_top,
     output logic                alloc_lpm_l3_private,
     output logic                alloc_lpm_split_ok,
-    output logic [L3_ROW_W-1:0] alloc_lpm_split
+    output logic [L3_ROW_W-1:0] alloc_lpm_split,
+
+    output logic                             alloc_settle_event,
+    output logic [L2_BANKS-1:0][L2_ROWS-1:0] alloc_settle_l2_free_d,
+    output logic [L2_BANKS-1:0][L2_ROWS-1:0] alloc_settle_l2_free_q,
+    output logic [ L3_ROWS-1:0]              alloc_settle_l3_free_d[L3_HALVES],
+    output logic [ L3_ROWS-1:0]              alloc_settle_l3_free_q[L3_HALVES]
 );
 
   localparam int L2_GROUP_W = 16;
@@ -208,6 +214,13 @@ module kc_upd_lpm_alloc
       l3_release_q <= l3_release_d;
     end
   end
+
+  // free maps for the clearing of freed rows
+  assign alloc_settle_event     = map_event;
+  assign alloc_settle_l2_free_d = l2_free_d;
+  assign alloc_settle_l2_free_q = l2_free_q;
+  assign alloc_settle_l3_free_d = l3_free_d;
+  assign alloc_settle_l3_free_q = l3_free_q;
 
   // split register
   always_ff @(posedge clk or negedge rst_n) begin

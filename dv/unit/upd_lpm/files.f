@@ -17,6 +17,7 @@ rtl/upd/kc_upd_lpm_search.sv
 rtl/upd/kc_upd_lpm_walk.sv
 rtl/upd/kc_upd_lpm_split.sv
 rtl/upd/kc_upd_lpm_image.sv
+rtl/upd/kc_upd_lpm_clear.sv
 rtl/upd/kc_upd_lpm_settle.sv
 rtl/upd/kc_upd_lpm_esplit.sv
 rtl/upd/kc_upd_lpm_l1def.sv
@@ -25,6 +26,7 @@ rtl/upd/kc_upd_lpm_plan.sv
 rtl/upd/kc_upd_lpm.sv
 rtl/chk/kc_upd_lpm_chk.sv
 rtl/chk/kc_upd_lpm_alloc_chk.sv
+rtl/chk/kc_upd_lpm_clear_chk.sv
 rtl/chk/kc_upd_lpm_bind.sv
 rtl/chk/kc_lpm_l1_chk.sv
 rtl/chk/kc_lpm_lkp_chk.sv

@@ -204,6 +204,11 @@ module kc_upd_lpm_tb;
   int unsigned entry_merges;
   int unsigned roots_emptied;
 
+  // table words as written through the maintenance ports, for the count of live words after a settle
+  kc_lpm_l2_row_t l2_shadow[L2_BANKS][L2_ROWS];
+  kc_lpm_l3_row_t l3_shadow[L3_HALVES][L3_ROWS];
+  int unsigned clean_checks;
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -621,6 +626,23 @@ module kc_upd_lpm_tb;
             $display("FAIL l2 write to bank %0d row %0d, which committed entry %0d uses", b,
                      l2_row[b], i);
           end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < L2_BANKS; b++) begin
+      if (l2_req[b] && l2_gnt[b] && l2_write[b]) begin
+        for (int s = 0; s < L2_PIVOTS; s++) begin
+          if (l2_wmask[b][s]) l2_shadow[b][l2_row[b]][s] = l2_wdata[b][s];
+        end
+      end
+    end
+    for (int h = 0; h < L3_HALVES; h++) begin
+      if (l3_req[h] && l3_gnt[h] && l3_write[h]) begin
+        for (int s = 0; s < L3_SLOTS; s++) begin
+          if (l3_wmask[h][s]) l3_shadow[h][l3_row[h]][s] = l3_wdata[h][s];
         end
       end
     end
@@ -1376,6 +1398,44 @@ module kc_upd_lpm_tb;
     end
   endtask
 
+  // after a settle or abort the tables hold exactly the reachable pivots and routes, as an audit counts them
+  task automatic check_clean();
+    int pivots_live;
+    int slots_live;
+    int slots_want;
+    int stale;
+    pivots_live = 0;
+    slots_live = 0;
+    slots_want = 0;
+    stale = 0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      for (int r = 0; r < L2_ROWS; r++) begin
+        for (int s = 0; s < L2_PIVOTS; s++) begin
+          if (l2_shadow[b][r][s].valid) pivots_live++;
+        end
+      end
+    end
+    for (int h = 0; h < L3_HALVES; h++) begin
+      for (int r = 0; r < L3_ROWS; r++) begin
+        for (int s = 0; s < L3_SLOTS; s++) begin
+          if (l3_shadow[h][r][s].state != ST_EMPTY) begin
+            slots_live++;
+            if (!row_used[h][r]) stale++;
+          end
+        end
+      end
+    end
+    foreach (committed[k]) begin
+      if (k[70:64] != 0) slots_want += k[83] ? 2 : 1;
+    end
+    clean_checks++;
+    if ((pivots_live != pv_c.size()) || (slots_live != slots_want) || (stale != 0)) begin
+      fail_count++;
+      $display("%0t FAIL after settle: %0d live pivots for %0d, %0d live route words for %0d, %0d in free buckets",
+               $time, pivots_live, pv_c.size(), slots_live, slots_want, stale);
+    end
+  endtask
+
   // commit flips the lookup parity, then settle after a drain
   task automatic commit();
     if (!txn_dirty) begin
@@ -1403,6 +1463,7 @@ module kc_upd_lpm_tb;
     end
     recount();
     check_maps();
+    if (!fill_mode) check_clean();
     txn_dirty = 1'b0;
     commits++;
   endtask
@@ -1421,6 +1482,7 @@ module kc_upd_lpm_tb;
     end
     recount();
     check_maps();
+    if (!fill_mode) check_clean();
     txn_dirty = 1'b0;
     aborts++;
   endtask
@@ -1952,6 +2014,9 @@ module kc_upd_lpm_tb;
       row_used[0][r] = 1'b0;
       row_used[1][r] = 1'b0;
     end
+    foreach (l2_shadow[b, r]) l2_shadow[b][r] = '0;
+    foreach (l3_shadow[h, r]) l3_shadow[h][r] = '0;
+    clean_checks = 0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1998,6 +2063,7 @@ module kc_upd_lpm_tb;
              splits, rewrites, merges, default_hits);
     $display("entry splits %0d, entry merges %0d, roots emptied %0d, lookups answered by an l1 default %0d",
              entry_splits, entry_merges, roots_emptied, l1_default_hits);
+    $display("live word counts checked after %0d settles and aborts", clean_checks);
     for (int c = 0; c < RCODE_N; c++) begin
       $display("  code %s: %0d", kc_rcode_e'(c), code_seen[c]);
     end
@@ -2006,7 +2072,7 @@ module kc_upd_lpm_tb;
         (code_seen[RC_UNCORRECTABLE] < 3) || (code_seen[RC_BAD_COMMAND] == 0) ||
         (lookups_hit < 1000) || (pivots_removed == 0) || (entries_freed == 0) || (splits < 20) || (merges < 20) ||
         (default_hits < 100) || (entry_splits < 4) || (entry_merges < 2) || (roots_emptied == 0) ||
-        (l1_default_hits < 100)) begin
+        (l1_default_hits < 100) || (clean_checks < 100)) begin
       fail_count++;
       $display("FAIL coverage: a result code or the lookup hits were not reached");
     end
