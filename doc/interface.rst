@@ -1078,9 +1078,12 @@ the rows between the two values are not moved, so the split can pass only free r
 Limits
 ^^^^^^
 
-A bucket merge into an anchor without a bucket (an emptied root) is not made, where the policy would hand the
-bucket to the anchor as it is. ``SET_SPLIT`` does not move live buckets. The entry split, the entry merge and the
-packing of their rows are planned in one cycle each, which is not yet timed for 400 MHz.
+A bucket merge into an anchor without a bucket (an emptied root) is not made, where the policy would hand the bucket
+to the anchor as it is. The hand-over would save no L3 bucket, because the anchor holds none, and would free only the
+pivot slot of the route's pivot. The allocation model without it reaches the same route count on every set of the
+policy, so the engine leaves the route's pivot and bucket in place. ``SET_SPLIT`` does not move live buckets. The
+entry split, the entry merge and the packing of their rows are planned in one cycle each, which is not yet timed for
+400 MHz.
 
 Fill
 ^^^^
