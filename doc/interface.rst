@@ -2049,14 +2049,14 @@ Audit
 
 ``AUDIT`` reads every slot of one table over a range of rows, in every bank of that table, and returns a digest of
 the live entries together with the number of live, corrected and uncorrectable slots. In the same pass it scrubs the
-range: a slot read with a corrected single-bit error is written back clean, and an uncorrectable slot of the EM, VRF
-or ACL table is cleared to empty. The stash, the L1 pivots and the ACL overflow array are flop arrays and are not
-audited.
+range: a slot read with a corrected single-bit error is written back clean, and an uncorrectable slot is cleared to
+empty. The stash, the L1 entries and the ACL overflow array are flop arrays and are not audited.
 
 The audit runs only while no transaction is open and no commit, settle or abort is in progress. While it runs it
 owns the maintenance ports of the audited table, and no command, rehash row or aging delete starts. Lookups
-continue and see no difference, because the audit changes only slots that a lookup already reads as their
-corrected value or treats as empty.
+continue. They see no difference from the scrub itself, because it changes only slots that a lookup already reads
+as their corrected value or treats as empty. The defaults that change when L2 or L3 words are cleared become
+visible with one commit (see `Clearing LPM words`_).
 
 Audit command
 ^^^^^^^^^^^^^
@@ -2099,8 +2099,8 @@ Audit receipt
 ^^^^^^^^^^^^^
 
 An audit answered ``OK`` returns a receipt of two beats. The first is the usual receipt header with ``tlast`` clear,
-carrying the committed epoch (the audit does not move it) and ``info`` zero. The second carries the result and
-``tlast``:
+carrying the committed epoch and ``info`` zero. Only an audit that clears an L2 or L3 word moves the epoch. The second
+carries the result and ``tlast``:
 
 .. list-table::
    :header-rows: 1
@@ -2123,9 +2123,9 @@ carrying the committed epoch (the audit does not move it) and ``info`` zero. The
      - Number of slots read as uncorrectable, saturating at 255.
 
 A malformed or refused ``AUDIT`` gets the usual one-beat receipt. The counts describe the table as read, before the
-scrub, so a second audit of the same range returns the same digest and live count, zero corrected slots, and as
-uncorrectable only the L2 and L3 slots that the scrub leaves as stored. Only an L3 range of more than 2,047 rows can
-hold more than 65,535 live slots.
+scrub. A second audit of the same range returns zero corrected and zero uncorrectable slots. For the EM, VRF and ACL
+tables it returns the same digest and live count less the cleared slots. For L2 and L3 it counts only the words of the
+routes and pivots that remain. Only an L3 range of more than 2,047 rows can hold more than 65,535 live slots.
 
 Digest
 ^^^^^^
@@ -2193,10 +2193,10 @@ other slot back corrected, or as its stored codeword if it is uncorrectable (see
      - Cleared. The partner of a cleared slot whose ``wide`` bit is set is cleared in the same write.
    * - L2
      - Written back clean.
-     - Left as stored.
+     - Cleared. The routes of its bucket are withdrawn.
    * - L3
      - Written back clean.
-     - Left as stored.
+     - Cleared, in both halves for an IPv6 bucket. The route it held is withdrawn.
    * - VRF
      - Written back clean.
      - Cleared, both family words independently.
@@ -2222,13 +2222,41 @@ port is still busy with its write when the next row of that bank is due. A full-
 least 8,192 cycles for EM, 5,120 for L2, 49,152 for L3, 4,096 for VRF and 2,048 for ACL, plus a few cycles to drain.
 A lookup stream that reads other rows of the same sub-bank can delay it, as for every maintenance access.
 
+Clearing LPM words
+^^^^^^^^^^^^^^^^^^
+
+A route whose word is cleared is withdrawn, and so is every route in the bucket of a cleared pivot, because that
+bucket can no longer be found. A default that was copied from a withdrawn route must not keep forwarding its range,
+so after the read pass of a scrubbing L2 or L3 audit that found uncorrectable words, the ALPM engine runs one
+transaction of its own:
+
+#. Every uncorrectable L3 word of the range is cleared. In a row at or above the split, the word of the same slot
+   in the other half is cleared with it.
+#. Every uncorrectable pivot of the range is cleared, and its bucket is freed.
+#. Every pivot default and every L1 default is made equal to what `Defaults`_ gives for the routes that remain. Only
+   defaults that could have come from an affected bucket can change: those of the longer pivots of the same entry
+   that the bucket's pivot covers, and those of the longer L1 entries of the family whose key it covers.
+#. The changes are committed together, which raises the committed epoch by one, and settled.
+
+The audit receipt is sent after that settle and carries the new epoch. Lookups stamped with an earlier epoch answer
+from the table as it stood, in which the uncorrectable words were already treated as empty and could set
+``lpm_err``. From the new epoch on, lookups answer exactly as for the route set without the withdrawn routes and
+``lpm_err`` stays clear. A check-only audit, and a scrub that finds no uncorrectable L2 or L3 word, change nothing
+and do not move the epoch.
+
+A test can tell which routes an injection withdraws from the placement rules (`Route placement`_). The first route of
+a VRF and family under an entry shorter than 12 bits takes slot 0 of a new bucket, and the row write of that insert
+takes an armed L3 injection for slot 0. Under an L1 entry of key length 0, the routes of a VRF and family (at most 16
+of them, all longer than 0) share the bucket of the VRF's pivot. The first route of another VRF under that entry
+writes a copy of the entry's row with the new pivot in the lowest free slot, so an armed L2 injection for the slot of
+the first VRF's pivot makes that pivot uncorrectable and withdraws all of that VRF's routes of the family. The VRF
+default routes (length 0) are kept in the VRF table and are never withdrawn this way.
+
 Audit limitations
 ^^^^^^^^^^^^^^^^^
 
-* An uncorrectable L3 route slot is reported and left as stored. Clearing it would change LPM answers and the
-  defaults copied from the bucket, which the rule for cleared route slots in `Rules for parts not yet built`_
-  requires the ALPM engine to recompute in one commit.
-* An uncorrectable L2 pivot is reported and left as stored, because clearing it would orphan its bucket.
+* The clearing of L2 and L3 words described in `Clearing LPM words`_ is not built in this release. A scrubbing
+  audit reports an uncorrectable L2 or L3 word, leaves it as stored and does not move the epoch.
 * The two halves of an IPv6 route are audited as independent slots. A half whose partner is uncorrectable is still
   live.
 * ``EM_COUNT`` is not changed when the audit clears an EM slot, because the content of an uncorrectable slot is
@@ -2457,9 +2485,8 @@ Rules for parts not yet built
 The following rules bind the parts that later releases add. They are stated here so that the tests can be planned
 with them.
 
-* When the audit clears an uncorrectable LPM route slot, the engine recomputes from the surviving routes every L2 and
-  L1 default that could have come from that bucket, and publishes the cleared slot and the new defaults in one
-  commit. A withdrawn or cleared route never forwards through a copied default.
+* An audit that finds an uncorrectable L2 or L3 word clears it, withdraws the routes it held and recomputes the
+  defaults in one commit, as given in `Clearing LPM words`_.
 * A cuckoo move copies the moving entry into a move-reserve stash entry before its old slot is overwritten, and the
   copy is freed one drain after the entry is written at its new slot, before the next command starts.
 
