@@ -47,6 +47,7 @@ rtl/upd/kc_upd_lpm_port.sv
 rtl/upd/kc_upd_lpm_alloc.sv
 rtl/upd/kc_upd_lpm_search.sv
 rtl/upd/kc_upd_lpm_walk.sv
+rtl/upd/kc_upd_lpm_heavy.sv
 rtl/upd/kc_upd_lpm_split.sv
 rtl/upd/kc_upd_lpm_image.sv
 rtl/upd/kc_upd_lpm_esplit.sv

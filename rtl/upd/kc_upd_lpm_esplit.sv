@@ -49,113 +49,60 @@ module kc_upd_lpm_esplit
   localparam int STEP_W = $clog2(STEPS + 1);
 
   // captured pivots, in ascending bank and slot order
-  kc_lpm_pivot_t    [    L1_PIVOTS-1:0] pivots_q;
-  logic             [    L1_PIVOTS-1:0] start_in;
-  logic             [    L1_PIVOTS-1:0] in_q;
-  logic             [      COUNT_W-1:0] total_q;
-  logic             [LPM_KEY_LEN_W-1:0] node_len_q;
-  logic             [LPM_KEY_LEN_W-1:0] max_len_q;
-  logic                                 run_q;
-  logic                                 walked_q;
-  logic                                 best_found_q;
-  logic             [LPM_KEY_LEN_W-1:0] best_len_q;
-  logic             [      COUNT_W+1:0] best_score_q;
-  logic             [    L1_PIVOTS-1:0] best_under_q;
-
-  // walk step
-  logic             [    L1_PIVOTS-1:0] zero_c;
-  logic             [    L1_PIVOTS-1:0] one_c;
-  logic             [    L1_PIVOTS-1:0] child_c;
-  logic             [      COUNT_W-1:0] zero_count_c;
-  logic             [      COUNT_W-1:0] one_count_c;
-  logic             [      COUNT_W-1:0] count_c;
-  logic                                 node_pivot_c;
-  logic                                 valid_c;
-  logic             [      COUNT_W+1:0] score_c;
-  logic                                 end_c;
+  kc_lpm_pivot_t    [    L1_PIVOTS-1:0]                    pivots_q;
+  logic             [    L1_PIVOTS-1:0]                    start_in;
+  kc_lpm_full_key_t [    L1_PIVOTS-1:0]                    pivot_keys;
+  logic             [    L1_PIVOTS-1:0][LPM_KEY_LEN_W-1:0] pivot_lens;
+  logic                                                    walk_done;
+  logic             [LPM_KEY_LEN_W-1:0]                    key_len_max;
+  logic                                                    walked_q;
+  logic                                                    node_found;
+  logic             [LPM_KEY_LEN_W-1:0]                    node_len;
+  // the pivots that move are found again from the node key
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             [    L1_PIVOTS-1:0]                    node_under;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // split plan
   // the old rows are released from the registered copy, and its default stays
   /* verilator lint_off UNUSEDSIGNAL */
-  kc_lpm_l1_ver_t                       version;
-  kc_lpm_l1_ver_t                       old_version;
+  kc_lpm_l1_ver_t                                          version;
+  kc_lpm_l1_ver_t                                          old_version;
   /* verilator lint_on UNUSEDSIGNAL */
-  kc_lpm_full_key_t                     node_key;
-  logic             [    L1_PIVOTS-1:0] go;
-  logic             [    L1_PIVOTS-1:0] stay;
-  logic             [      COUNT_W-1:0] go_count;
-  logic             [      COUNT_W-1:0] stay_count;
-  logic             [     L2_BANKS-1:0] stay_banks;
-  logic             [     L2_BANKS-1:0] go_banks;
-  logic                                 banks_ok;
-  logic                                 target_new;
-  kc_lpm_l2_row_t                       stay_rows        [L2_BANKS];
-  kc_lpm_l2_row_t                       go_rows          [L2_BANKS];
-  logic                                 root_def_valid;
-  logic             [LPM_KEY_LEN_W-1:0] root_def_len;
-  logic             [    NEXTHOP_W-1:0] root_def_nexthop;
+  kc_lpm_full_key_t                                        node_key;
+  logic             [    L1_PIVOTS-1:0]                    go;
+  logic             [    L1_PIVOTS-1:0]                    stay;
+  logic             [      COUNT_W-1:0]                    go_count;
+  logic             [      COUNT_W-1:0]                    stay_count;
+  logic             [     L2_BANKS-1:0]                    stay_banks;
+  logic             [     L2_BANKS-1:0]                    go_banks;
+  logic                                                    banks_ok;
+  logic                                                    target_new;
+  kc_lpm_l2_row_t                                          stay_rows        [L2_BANKS];
+  kc_lpm_l2_row_t                                          go_rows          [L2_BANKS];
+  logic                                                    root_def_valid;
+  logic             [LPM_KEY_LEN_W-1:0]                    root_def_len;
+  logic             [    NEXTHOP_W-1:0]                    root_def_nexthop;
 
   // registered plan
-  logic             [     L2_BANKS-1:0] stay_banks_q;
-  logic             [     L2_BANKS-1:0] go_banks_q;
-  kc_lpm_l2_row_t                       stay_rows_q      [L2_BANKS];
-  kc_lpm_l2_row_t                       go_rows_q        [L2_BANKS];
-  kc_lpm_l1_entry_t                     old_entry_q;
-  kc_lpm_l1_entry_t                     new_entry_q;
-  logic             [     L1_IDX_W-1:0] old_idx_q;
-  logic             [     L1_IDX_W-1:0] new_idx_q;
+  logic             [     L2_BANKS-1:0]                    stay_banks_q;
+  logic             [     L2_BANKS-1:0]                    go_banks_q;
+  kc_lpm_l2_row_t                                          stay_rows_q      [L2_BANKS];
+  kc_lpm_l2_row_t                                          go_rows_q        [L2_BANKS];
+  kc_lpm_l1_entry_t                                        old_entry_q;
+  kc_lpm_l1_entry_t                                        new_entry_q;
+  logic             [     L1_IDX_W-1:0]                    old_idx_q;
+  logic             [     L1_IDX_W-1:0]                    new_idx_q;
 
   // free map steps
-  logic             [       STEP_W-1:0] step_q;
-  logic             [     L2_BANKS-1:0] take_q;
-  logic             [     L2_BANKS-1:0] release_q;
-  logic             [     L2_ROW_W-1:0] take_row_q       [L2_BANKS];
-  logic             [     L2_ROW_W-1:0] release_row_q    [L2_BANKS];
+  logic             [       STEP_W-1:0]                    step_q;
+  logic             [     L2_BANKS-1:0]                    take_q;
+  logic             [     L2_BANKS-1:0]                    release_q;
+  logic             [     L2_ROW_W-1:0]                    take_row_q       [L2_BANKS];
+  logic             [     L2_ROW_W-1:0]                    release_row_q    [L2_BANKS];
 
   assign version = l1_open_version(lpm_esplit_entry, lpm_esplit_parity);
   assign old_version = l1_open_version(old_entry_q, lpm_esplit_parity);
-
-  // heavy-path walk over the pivot keys, one key bit per cycle
-  always_comb begin
-    for (int i = 0; i < L1_PIVOTS; i++) begin
-      logic below;
-      logic bit_value;
-      below = in_q[i] && (pivots_q[i].len > node_len_q);
-      bit_value = pivots_q[i].key[LPM_KEY_LEN_W'(LPM_KEY_W-1)-node_len_q];
-      zero_c[i] = below && !bit_value;
-      one_c[i] = below && bit_value;
-    end
-    zero_count_c = COUNT_W'($countones(zero_c));
-    one_count_c = COUNT_W'($countones(one_c));
-    count_c = (one_count_c > zero_count_c) ? one_count_c : zero_count_c;
-    child_c = (one_count_c > zero_count_c) ? one_c : zero_c;
-    node_pivot_c = 1'b0;
-    for (int i = 0; i < L1_PIVOTS; i++) begin
-      if (child_c[i] && (pivots_q[i].len == (node_len_q + 1'b1))) begin
-        node_pivot_c = 1'b1;
-      end
-    end
-    // a node inside one vrf is a candidate only at a pivot, so the new entry needs no new root
-    valid_c = (((node_len_q + 1'b1) < VrfKeyLen) || node_pivot_c) && (count_c >= COUNT_W'(1)) &&
-        (count_c < COUNT_W'(L1_PIVOTS)) && (total_q - count_c >= COUNT_W'(1)) &&
-        (total_q - count_c < COUNT_W'(L1_PIVOTS));
-    score_c = ({1'b0, count_c, 1'b0} > {2'b0, total_q}) ? ({1'b0, count_c, 1'b0} - {2'b0, total_q}) :
-        ({2'b0, total_q} - {1'b0, count_c, 1'b0});
-    end_c = ((zero_c == '0) && (one_c == '0)) || ((node_len_q + 1'b1) >= max_len_q);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q    <= 1'b0;
-      walked_q <= 1'b0;
-    end else if (lpm_esplit_start) begin
-      run_q    <= 1'b1;
-      walked_q <= 1'b0;
-    end else if (run_q && end_c) begin
-      run_q    <= 1'b0;
-      walked_q <= 1'b1;
-    end
-  end
 
   always_comb begin
     for (int b = 0; b < L2_BANKS; b++) begin
@@ -170,45 +117,64 @@ module kc_upd_lpm_esplit
       for (int b = 0; b < L2_BANKS; b++) begin
         for (int p = 0; p < L2_PIVOTS; p++) begin
           pivots_q[b*L2_PIVOTS+p] <= port_esplit_l2_rdata[b][p];
-          in_q[b*L2_PIVOTS+p]     <= start_in[b*L2_PIVOTS+p];
         end
-      end
-      total_q <= COUNT_W'($countones(start_in));
-      node_len_q <= lpm_esplit_entry.len;
-      max_len_q <= lpm_esplit_ipv6 ? LPM_KEY_LEN_W'(LPM_V6_KEY_LEN) : LPM_KEY_LEN_W'(LPM_V4_KEY_LEN);
-      best_found_q <= 1'b0;
-      best_len_q <= '0;
-      best_score_q <= '1;
-      best_under_q <= '0;
-    end else if (run_q && !((zero_c == '0) && (one_c == '0))) begin
-      node_len_q <= node_len_q + 1'b1;
-      in_q       <= child_c;
-      if (valid_c && (score_c < best_score_q)) begin
-        best_found_q <= 1'b1;
-        best_len_q   <= node_len_q + 1'b1;
-        best_score_q <= score_c;
-        best_under_q <= child_c;
       end
     end
   end
 
-  // node key from any pivot under it, and the pivots that move
   always_comb begin
-    node_key = '0;
-    for (int i = L1_PIVOTS - 1; i >= 0; i--) begin
-      if (best_under_q[i]) begin
-        node_key = pivots_q[i].key & key_mask(best_len_q);
-      end
-    end
     for (int i = 0; i < L1_PIVOTS; i++) begin
-      go[i] = pivots_q[i].valid && version.row_valid[i/L2_PIVOTS] && (pivots_q[i].len >= best_len_q) &&
-          (((pivots_q[i].key ^ node_key) & key_mask(best_len_q)) == '0);
+      pivot_keys[i] = pivots_q[i].key;
+      pivot_lens[i] = pivots_q[i].len;
+    end
+  end
+
+  assign key_len_max = lpm_esplit_ipv6 ? LPM_KEY_LEN_W'(LPM_V6_KEY_LEN) : LPM_KEY_LEN_W'(LPM_V4_KEY_LEN);
+
+  // heavy-path walk over the pivot keys from the entry's key
+  kc_upd_lpm_heavy #(
+      .ITEMS    (L1_PIVOTS),
+      .PART_MAX (L1_PIVOTS - 1),
+      .REST_MIN (1),
+      .REST_MAX (L1_PIVOTS - 1),
+      .AT_ITEM  (1'b1),
+      .HALF_STOP(1'b0)
+  ) u_heavy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lpm_heavy_start(lpm_esplit_start),
+      .lpm_heavy_walk(1'b1),
+      .lpm_heavy_in(start_in),
+      .lpm_heavy_len_start(lpm_esplit_entry.len),
+      .lpm_heavy_len_max(key_len_max),
+      .lpm_heavy_keys(pivot_keys),
+      .lpm_heavy_lens(pivot_lens),
+      .heavy_lpm_done(walk_done),
+      .heavy_lpm_found(node_found),
+      .heavy_lpm_len(node_len),
+      .heavy_lpm_key(node_key),
+      .heavy_lpm_under(node_under)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q <= 1'b0;
+    end else if (lpm_esplit_start || walk_done) begin
+      walked_q <= walk_done;
+    end
+  end
+
+  // pivots that move
+  always_comb begin
+    for (int i = 0; i < L1_PIVOTS; i++) begin
+      go[i] = pivots_q[i].valid && version.row_valid[i/L2_PIVOTS] && (pivots_q[i].len >= node_len) &&
+          (((pivots_q[i].key ^ node_key) & key_mask(node_len)) == '0);
       stay[i] = pivots_q[i].valid && version.row_valid[i/L2_PIVOTS] && !go[i];
     end
     go_count = COUNT_W'($countones(go));
     stay_count = COUNT_W'($countones(stay));
-    target_new = (lpm_esplit_target_len >= best_len_q) &&
-        (((lpm_esplit_target_key ^ node_key) & key_mask(best_len_q)) == '0);
+    target_new = (lpm_esplit_target_len >= node_len) &&
+        (((lpm_esplit_target_key ^ node_key) & key_mask(node_len)) == '0);
   end
 
   // banks of the two packs, the remaining pivots first, then a row the insert may grow into
@@ -268,13 +234,13 @@ module kc_upd_lpm_esplit
     root_def_len     = version.def_len;
     root_def_nexthop = version.def_nexthop;
     for (int i = 0; i < L1_PIVOTS; i++) begin
-      if (go[i] && (pivots_q[i].len == best_len_q) && pivots_q[i].def_valid) begin
+      if (go[i] && (pivots_q[i].len == node_len) && pivots_q[i].def_valid) begin
         root_def_valid   = 1'b1;
         root_def_len     = pivots_q[i].def_len;
         root_def_nexthop = pivots_q[i].def_nexthop;
       end
     end
-    if (best_len_q < VrfKeyLen) begin
+    if (node_len < VrfKeyLen) begin
       root_def_valid = 1'b0;
     end
   end
@@ -298,7 +264,7 @@ module kc_upd_lpm_esplit
         stay_list[stay_fill] = pivot;
         stay_fill++;
       end
-      if (pivot.def_valid && (pivot.def_len < best_len_q)) begin
+      if (pivot.def_valid && (pivot.def_len < node_len)) begin
         pivot.def_valid   = 1'b0;
         pivot.def_len     = '0;
         pivot.def_nexthop = '0;
@@ -319,7 +285,7 @@ module kc_upd_lpm_esplit
   end
 
   assign esplit_lpm_valid = walked_q;
-  assign esplit_lpm_ok = walked_q && best_found_q && lpm_esplit_l1_free && banks_ok;
+  assign esplit_lpm_ok = walked_q && node_found && lpm_esplit_l1_free && banks_ok;
 
   // registered plan and the entries it writes
   always_ff @(posedge clk) begin
@@ -335,7 +301,7 @@ module kc_upd_lpm_esplit
       new_entry_q.state <= ST_PEND_ADD;
       new_entry_q.tag <= lpm_esplit_parity;
       new_entry_q.ipv6 <= lpm_esplit_ipv6;
-      new_entry_q.len <= best_len_q;
+      new_entry_q.len <= node_len;
       new_entry_q.key <= node_key;
       new_entry_q.cur.def_valid <= root_def_valid;
       new_entry_q.cur.def_len <= root_def_valid ? root_def_len : '0;

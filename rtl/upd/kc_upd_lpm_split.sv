@@ -30,38 +30,21 @@ module kc_upd_lpm_split
     output logic             [   SPLIT_KEYS-1:0][    NEXTHOP_W-1:0] split_lpm_nexthops
 );
 
-  localparam int COUNT_W = $clog2(SPLIT_KEYS + 1);
   localparam logic [LPM_KEY_LEN_W-1:0] VrfKeyLen = LPM_KEY_LEN_W'(VRF_W);
 
-  logic                                                    run_q;
-  logic                                                    done_q;
   kc_lpm_full_key_t [   SPLIT_KEYS-1:0]                    keys_q;
   logic             [   SPLIT_KEYS-1:0][LPM_KEY_LEN_W-1:0] lens_q;
   logic             [   SPLIT_KEYS-1:0][    NEXTHOP_W-1:0] nexthops_q;
-  logic             [   SPLIT_KEYS-1:0][    NEXTHOP_W-1:0] nexthops_c;
   logic             [   SPLIT_KEYS-1:0]                    live_q;
-  logic             [   SPLIT_KEYS-1:0]                    in_q;
-  logic             [      COUNT_W-1:0]                    total_q;
-  logic             [LPM_KEY_LEN_W-1:0]                    node_len_q;
-  logic             [LPM_KEY_LEN_W-1:0]                    max_len_q;
-  logic                                                    best_found_q;
-  logic             [LPM_KEY_LEN_W-1:0]                    best_len_q;
-  logic             [      COUNT_W+1:0]                    best_score_q;
-  logic             [   SPLIT_KEYS-1:0]                    best_under_q;
 
   logic             [   SPLIT_KEYS-1:0]                    keys_live_c;
   kc_lpm_full_key_t [   SPLIT_KEYS-1:0]                    keys_c;
   logic             [   SPLIT_KEYS-1:0][LPM_KEY_LEN_W-1:0] lens_c;
-  logic             [   SPLIT_KEYS-1:0]                    zero_c;
-  logic             [   SPLIT_KEYS-1:0]                    one_c;
-  logic             [      COUNT_W-1:0]                    zero_count_c;
-  logic             [      COUNT_W-1:0]                    one_count_c;
-  logic                                                    pick_one_c;
-  logic             [      COUNT_W-1:0]                    count_c;
-  logic             [   SPLIT_KEYS-1:0]                    child_c;
-  logic                                                    valid_c;
-  logic             [      COUNT_W+1:0]                    score_c;
-  logic                                                    last_c;
+  logic             [   SPLIT_KEYS-1:0][    NEXTHOP_W-1:0] nexthops_c;
+  logic                                                    walk_c;
+  logic             [LPM_KEY_LEN_W-1:0]                    key_len_max;
+  logic                                                    found;
+  logic             [   SPLIT_KEYS-1:0]                    under;
 
   // keys of the bucket's live routes and of an added route, in the last position
   always_comb begin
@@ -84,85 +67,47 @@ module kc_upd_lpm_split
     nexthops_c[L3_SLOTS] = lpm_split_cmd.nexthop;
   end
 
-  // one step of the heavy path per cycle
-  always_comb begin
-    for (int r = 0; r < SPLIT_KEYS; r++) begin
-      logic below;
-      logic bit_value;
-      below = in_q[r] && (lens_q[r] > node_len_q);
-      bit_value = keys_q[r][LPM_KEY_LEN_W'(LPM_KEY_W-1)-node_len_q];
-      zero_c[r] = below && !bit_value;
-      one_c[r] = below && bit_value;
-    end
-    zero_count_c = COUNT_W'($countones(zero_c));
-    one_count_c = COUNT_W'($countones(one_c));
-    pick_one_c = (one_count_c > zero_count_c);
-    count_c = pick_one_c ? one_count_c : zero_count_c;
-    child_c = pick_one_c ? one_c : zero_c;
-    valid_c = (count_c >= COUNT_W'(1)) && (count_c <= COUNT_W'(L3_SLOTS)) &&
-        ((total_q - count_c) <= COUNT_W'(L3_SLOTS));
-    score_c = ({1'b0, count_c, 1'b0} > {2'b0, total_q}) ? ({1'b0, count_c, 1'b0} - {2'b0, total_q}) :
-        ({2'b0, total_q} - {1'b0, count_c, 1'b0});
-    // a node below holds no more keys, so its score cannot fall once half the keys are passed
-    last_c = ((node_len_q + 1'b1) >= max_len_q) || ({count_c, 1'b0} <= {1'b0, total_q});
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q  <= 1'b0;
-      done_q <= 1'b0;
-    end else if (lpm_split_start) begin
-      run_q  <= lpm_split_walk && ($countones(keys_live_c) > L3_SLOTS);
-      done_q <= !lpm_split_walk || ($countones(keys_live_c) <= L3_SLOTS);
-    end else if (run_q && ((zero_c == '0) && (one_c == '0) || last_c)) begin
-      run_q  <= 1'b0;
-      done_q <= 1'b1;
-    end else if (done_q) begin
-      done_q <= 1'b0;
-    end
-  end
+  // keys that fit in one bucket are rewritten without a walk
+  assign walk_c = lpm_split_walk && ($countones(keys_live_c) > L3_SLOTS);
 
   always_ff @(posedge clk) begin
     if (lpm_split_start) begin
-      keys_q <= keys_c;
-      lens_q <= lens_c;
+      keys_q     <= keys_c;
+      lens_q     <= lens_c;
       nexthops_q <= nexthops_c;
-      live_q <= keys_live_c;
-      in_q <= keys_live_c;
-      total_q <= COUNT_W'($countones(keys_live_c));
-      node_len_q <= lpm_split_pivot_len;
-      max_len_q    <= lpm_split_cmd.ipv6 ? LPM_KEY_LEN_W'(LPM_V6_KEY_LEN) :
-          LPM_KEY_LEN_W'(LPM_V4_KEY_LEN);
-      best_found_q <= 1'b0;
-      best_len_q <= '0;
-      best_score_q <= '1;
-      best_under_q <= '0;
-    end else if (run_q && !((zero_c == '0) && (one_c == '0))) begin
-      node_len_q <= node_len_q + 1'b1;
-      in_q       <= child_c;
-      if (valid_c && (score_c < best_score_q)) begin
-        best_found_q <= 1'b1;
-        best_len_q   <= node_len_q + 1'b1;
-        best_score_q <= score_c;
-        best_under_q <= child_c;
-      end
+      live_q     <= keys_live_c;
     end
   end
 
-  // node key from any route below it
-  always_comb begin
-    split_lpm_key = '0;
-    for (int r = SPLIT_KEYS - 1; r >= 0; r--) begin
-      if (best_under_q[r]) begin
-        split_lpm_key = keys_q[r] & key_mask(best_len_q);
-      end
-    end
-  end
+  assign key_len_max = lpm_split_cmd.ipv6 ? LPM_KEY_LEN_W'(LPM_V6_KEY_LEN) :
+      LPM_KEY_LEN_W'(LPM_V4_KEY_LEN);
 
-  assign split_lpm_valid = done_q;
-  assign split_lpm_found = best_found_q;
-  assign split_lpm_len = best_len_q;
-  assign split_lpm_under = best_found_q ? best_under_q : '0;
+  kc_upd_lpm_heavy #(
+      .ITEMS    (SPLIT_KEYS),
+      .PART_MAX (L3_SLOTS),
+      .REST_MIN (0),
+      .REST_MAX (L3_SLOTS),
+      .AT_ITEM  (1'b0),
+      .HALF_STOP(1'b1)
+  ) u_heavy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lpm_heavy_start(lpm_split_start),
+      .lpm_heavy_walk(walk_c),
+      .lpm_heavy_in(keys_live_c),
+      .lpm_heavy_len_start(lpm_split_pivot_len),
+      .lpm_heavy_len_max(key_len_max),
+      .lpm_heavy_keys(keys_q),
+      .lpm_heavy_lens(lens_q),
+      .heavy_lpm_done(split_lpm_valid),
+      .heavy_lpm_found(found),
+      .heavy_lpm_len(split_lpm_len),
+      .heavy_lpm_key(split_lpm_key),
+      .heavy_lpm_under(under)
+  );
+
+  assign split_lpm_found = found;
+  assign split_lpm_under = found ? under : '0;
   assign split_lpm_live = live_q;
   assign split_lpm_keys = keys_q;
   assign split_lpm_lens = lens_q;
