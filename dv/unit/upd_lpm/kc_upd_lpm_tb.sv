@@ -182,6 +182,8 @@ module kc_upd_lpm_tb;
   bit trace;
   int unsigned fail_count;
   bit [11:0] poisoned_vrf;
+  bit [11:0] stuck_vrf;
+  int stuck_pending;
   bit poisoned[pkey_t];
   bit inj_seen;
   bit force_vrf_pad;
@@ -499,7 +501,7 @@ module kc_upd_lpm_tb;
       if (!r.ipv6) begin
         addr[31:0] = '0;
       end
-      if (!r.ipv6 && (r.vrf == poisoned_vrf)) begin
+      if (!r.ipv6 && ((r.vrf == poisoned_vrf) || (r.vrf == stuck_vrf))) begin
         r.vrf = r.vrf + 12'd1000;
       end
       key.valid = 1'b1;
@@ -1404,6 +1406,8 @@ module kc_upd_lpm_tb;
     int slots_live;
     int slots_want;
     int stale;
+    int pending;
+    pending = 0;
     pivots_live = 0;
     slots_live = 0;
     slots_want = 0;
@@ -1422,6 +1426,9 @@ module kc_upd_lpm_tb;
             slots_live++;
             if (!row_used[h][r]) stale++;
           end
+          if ((l3_shadow[h][r][s].state == ST_PEND_ADD) || (l3_shadow[h][r][s].state == ST_PEND_DEL)) begin
+            pending++;
+          end
         end
       end
     end
@@ -1433,6 +1440,12 @@ module kc_upd_lpm_tb;
       fail_count++;
       $display("%0t FAIL after settle: %0d live pivots for %0d, %0d live route words for %0d, %0d in free buckets",
                $time, pivots_live, pv_c.size(), slots_live, slots_want, stale);
+    end
+    // only a word made uncorrectable keeps its pending state, because the settle cannot trust it
+    if (pending != stuck_pending) begin
+      fail_count++;
+      $display("%0t FAIL after settle: %0d pending route words left, %0d expected", $time, pending,
+               stuck_pending);
     end
   endtask
 
@@ -1989,6 +2002,72 @@ module kc_upd_lpm_tb;
     wait_cycles(100);
   endtask
 
+  // an uncorrectable route word in a logged row: the next command on the bucket fails without a log row, the
+  // row settles every other slot, and only the bad word stays pending
+  task automatic case_uncorrectable_log();
+    pkey_t p;
+    stuck_vrf = 12'd160;
+    wait_cycles(LKP_DEPTH + 4);
+    route1(1, 0, stuck_vrf, 16, 64'h0e0e_0000_0000_0000, 16'h0800);
+    route(1, 0, stuck_vrf, 24, 64'h0e0e_0100_0000_0000, 16'h0801);
+    @(negedge clk);
+    err_inj = '0;
+    err_inj.arm = 1'b1;
+    err_inj.table_id = TBL_L3;
+    err_inj.slot = 4'd1;
+    err_inj.double_bit = 1'b1;
+    err_inj.bit_a = 10'd20;
+    err_inj.bit_b = 10'd27;
+    inj_seen = 1'b0;
+    route(1, 0, stuck_vrf, 24, 64'h0e0e_0200_0000_0000, 16'h0802);
+    err_inj.arm = 1'b0;
+    if (!inj_seen) begin
+      fail_count++;
+      $display("FAIL the armed error was not taken");
+    end
+    stuck_pending++;
+    if (find_pivot(pv_o, 1'b0, {stuck_vrf, 64'h0e0e_0000_0000_0000}, VRF_W + 16, p)) begin
+      poisoned[p] = 1'b1;
+    end else begin
+      fail_count++;
+      $display("FAIL no pivot covers the routes of vrf %0d", stuck_vrf);
+    end
+    route(1, 0, stuck_vrf, 20, 64'h0e0e_1000_0000_0000, 16'h0803);
+    route(0, 0, stuck_vrf, 16, 64'h0e0e_0000_0000_0000, 16'h0);
+    commit();
+    wait_cycles(100);
+  endtask
+
+  // an uncorrectable pivot fails the next command of its entry before any log row; lookups stop first because
+  // every lookup that reads the entry's rows then reports the error
+  task automatic case_uncorrectable_pivot();
+    kc_rcode_e code;
+    bit change;
+    lkp_run = 1'b0;
+    wait_cycles(LKP_DEPTH + 8);
+    @(negedge clk);
+    err_inj = '0;
+    err_inj.arm = 1'b1;
+    err_inj.table_id = TBL_L2;
+    err_inj.slot = 4'd0;
+    err_inj.double_bit = 1'b1;
+    err_inj.bit_a = 10'd5;
+    err_inj.bit_b = 10'd40;
+    inj_seen = 1'b0;
+    route1(1, 0, 12'd170, 16, 64'h0f0f_0000_0000_0000, 16'h0900);
+    err_inj.arm = 1'b0;
+    if (!inj_seen) begin
+      fail_count++;
+      $display("FAIL the armed error was not taken");
+    end
+    send(OP_LPM_INSERT, 1'b0, 12'd170, 24, 64'h0f0f_0100_0000_0000, 16'h0901, 0, code, change);
+    if ((code != RC_UNCORRECTABLE) || change || (cmd_log_rows != 0)) begin
+      fail_count++;
+      $display("FAIL insert beside an uncorrectable pivot: code %s change %0d, %0d log rows", code.name(),
+               change, cmd_log_rows);
+    end
+  endtask
+
   initial begin
     lkp_run = 1'b0;
     fill_mode = 1'b0;
@@ -2007,6 +2086,8 @@ module kc_upd_lpm_tb;
     err_inj = '0;
     split_model = L3_ROWS;
     poisoned_vrf = 12'hfff;
+    stuck_vrf = 12'hfff;
+    stuck_pending = 0;
     force_vrf_pad = 1'b0;
     log_space_force = -1;
     txn_dirty = 1'b0;
@@ -2051,6 +2132,8 @@ module kc_upd_lpm_tb;
     case_split();
     case_random(RANDOM_OPS);
     case_uncorrectable();
+    case_uncorrectable_log();
+    case_uncorrectable_pivot();
 
     wait_cycles(LKP_DEPTH + 8);
     lkp_run = 1'b0;
