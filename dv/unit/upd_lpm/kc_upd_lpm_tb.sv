@@ -183,6 +183,8 @@ module kc_upd_lpm_tb;
   bit trace;
   int unsigned fail_count;
   bit [11:0] poisoned_vrf;
+  bit [11:0] stuck_vrf;
+  int stuck_pending;
   bit poisoned[pkey_t];
   bit inj_seen;
   bit force_vrf_pad;
@@ -209,6 +211,11 @@ module kc_upd_lpm_tb;
   int unsigned evac_lookups;
   bit evac_watch;
   kc_lpm_pivot_t evac_written[$];
+
+  // table words as written through the maintenance ports, for the count of live words after a settle
+  kc_lpm_l2_row_t l2_shadow[L2_BANKS][L2_ROWS];
+  kc_lpm_l3_row_t l3_shadow[L3_HALVES][L3_ROWS];
+  int unsigned clean_checks;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -501,7 +508,7 @@ module kc_upd_lpm_tb;
       if (!r.ipv6) begin
         addr[31:0] = '0;
       end
-      if (!r.ipv6 && (r.vrf == poisoned_vrf)) begin
+      if (!r.ipv6 && ((r.vrf == poisoned_vrf) || (r.vrf == stuck_vrf))) begin
         r.vrf = r.vrf + 12'd1000;
       end
       key.valid = 1'b1;
@@ -644,6 +651,23 @@ module kc_upd_lpm_tb;
           for (int p = 0; p < L2_PIVOTS; p++) begin
             if (l2_wdata[b][p].valid && l2_wdata[b][p].bkt_valid) evac_written.push_back(l2_wdata[b][p]);
           end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < L2_BANKS; b++) begin
+      if (l2_req[b] && l2_gnt[b] && l2_write[b]) begin
+        for (int s = 0; s < L2_PIVOTS; s++) begin
+          if (l2_wmask[b][s]) l2_shadow[b][l2_row[b]][s] = l2_wdata[b][s];
+        end
+      end
+    end
+    for (int h = 0; h < L3_HALVES; h++) begin
+      if (l3_req[h] && l3_gnt[h] && l3_write[h]) begin
+        for (int s = 0; s < L3_SLOTS; s++) begin
+          if (l3_wmask[h][s]) l3_shadow[h][l3_row[h]][s] = l3_wdata[h][s];
         end
       end
     end
@@ -1495,6 +1519,55 @@ module kc_upd_lpm_tb;
     end
   endtask
 
+  // after a settle or abort the tables hold exactly the reachable pivots and routes, as an audit counts them
+  task automatic check_clean();
+    int pivots_live;
+    int slots_live;
+    int slots_want;
+    int stale;
+    int pending;
+    pending = 0;
+    pivots_live = 0;
+    slots_live = 0;
+    slots_want = 0;
+    stale = 0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      for (int r = 0; r < L2_ROWS; r++) begin
+        for (int s = 0; s < L2_PIVOTS; s++) begin
+          if (l2_shadow[b][r][s].valid) pivots_live++;
+        end
+      end
+    end
+    for (int h = 0; h < L3_HALVES; h++) begin
+      for (int r = 0; r < L3_ROWS; r++) begin
+        for (int s = 0; s < L3_SLOTS; s++) begin
+          if (l3_shadow[h][r][s].state != ST_EMPTY) begin
+            slots_live++;
+            if (!row_used[h][r]) stale++;
+          end
+          if ((l3_shadow[h][r][s].state == ST_PEND_ADD) || (l3_shadow[h][r][s].state == ST_PEND_DEL)) begin
+            pending++;
+          end
+        end
+      end
+    end
+    foreach (committed[k]) begin
+      if (k[70:64] != 0) slots_want += k[83] ? 2 : 1;
+    end
+    clean_checks++;
+    if ((pivots_live != pv_c.size()) || (slots_live != slots_want) || (stale != 0)) begin
+      fail_count++;
+      $display("%0t FAIL after settle: %0d live pivots for %0d, %0d live route words for %0d, %0d in free buckets",
+               $time, pivots_live, pv_c.size(), slots_live, slots_want, stale);
+    end
+    // only a word made uncorrectable keeps its pending state, because the settle cannot trust it
+    if (pending != stuck_pending) begin
+      fail_count++;
+      $display("%0t FAIL after settle: %0d pending route words left, %0d expected", $time, pending,
+               stuck_pending);
+    end
+  endtask
+
   // commit flips the lookup parity, then settle after a drain
   task automatic commit();
     if (!txn_dirty) begin
@@ -1522,6 +1595,7 @@ module kc_upd_lpm_tb;
     end
     recount();
     check_maps();
+    if (!fill_mode) check_clean();
     txn_dirty = 1'b0;
     commits++;
   endtask
@@ -1540,6 +1614,7 @@ module kc_upd_lpm_tb;
     end
     recount();
     check_maps();
+    if (!fill_mode) check_clean();
     txn_dirty = 1'b0;
     aborts++;
   endtask
@@ -2107,6 +2182,72 @@ module kc_upd_lpm_tb;
     wait_cycles(100);
   endtask
 
+  // an uncorrectable route word in a logged row: the next command on the bucket fails without a log row, the
+  // row settles every other slot, and only the bad word stays pending
+  task automatic case_uncorrectable_log();
+    pkey_t p;
+    stuck_vrf = 12'd160;
+    wait_cycles(LKP_DEPTH + 4);
+    route1(1, 0, stuck_vrf, 16, 64'h0e0e_0000_0000_0000, 16'h0800);
+    route(1, 0, stuck_vrf, 24, 64'h0e0e_0100_0000_0000, 16'h0801);
+    @(negedge clk);
+    err_inj = '0;
+    err_inj.arm = 1'b1;
+    err_inj.table_id = TBL_L3;
+    err_inj.slot = 4'd1;
+    err_inj.double_bit = 1'b1;
+    err_inj.bit_a = 10'd20;
+    err_inj.bit_b = 10'd27;
+    inj_seen = 1'b0;
+    route(1, 0, stuck_vrf, 24, 64'h0e0e_0200_0000_0000, 16'h0802);
+    err_inj.arm = 1'b0;
+    if (!inj_seen) begin
+      fail_count++;
+      $display("FAIL the armed error was not taken");
+    end
+    stuck_pending++;
+    if (find_pivot(pv_o, 1'b0, {stuck_vrf, 64'h0e0e_0000_0000_0000}, VRF_W + 16, p)) begin
+      poisoned[p] = 1'b1;
+    end else begin
+      fail_count++;
+      $display("FAIL no pivot covers the routes of vrf %0d", stuck_vrf);
+    end
+    route(1, 0, stuck_vrf, 20, 64'h0e0e_1000_0000_0000, 16'h0803);
+    route(0, 0, stuck_vrf, 16, 64'h0e0e_0000_0000_0000, 16'h0);
+    commit();
+    wait_cycles(100);
+  endtask
+
+  // an uncorrectable pivot fails the next command of its entry before any log row; lookups stop first because
+  // every lookup that reads the entry's rows then reports the error
+  task automatic case_uncorrectable_pivot();
+    kc_rcode_e code;
+    bit change;
+    lkp_run = 1'b0;
+    wait_cycles(LKP_DEPTH + 8);
+    @(negedge clk);
+    err_inj = '0;
+    err_inj.arm = 1'b1;
+    err_inj.table_id = TBL_L2;
+    err_inj.slot = 4'd0;
+    err_inj.double_bit = 1'b1;
+    err_inj.bit_a = 10'd5;
+    err_inj.bit_b = 10'd40;
+    inj_seen = 1'b0;
+    route1(1, 0, 12'd170, 16, 64'h0f0f_0000_0000_0000, 16'h0900);
+    err_inj.arm = 1'b0;
+    if (!inj_seen) begin
+      fail_count++;
+      $display("FAIL the armed error was not taken");
+    end
+    send(OP_LPM_INSERT, 1'b0, 12'd170, 24, 64'h0f0f_0100_0000_0000, 16'h0901, 0, code, change);
+    if ((code != RC_UNCORRECTABLE) || change || (cmd_log_rows != 0)) begin
+      fail_count++;
+      $display("FAIL insert beside an uncorrectable pivot: code %s change %0d, %0d log rows", code.name(),
+               change, cmd_log_rows);
+    end
+  endtask
+
   initial begin
     evac_watch = 1'b0;
     lkp_run = 1'b0;
@@ -2126,6 +2267,8 @@ module kc_upd_lpm_tb;
     err_inj = '0;
     split_model = L3_ROWS;
     poisoned_vrf = 12'hfff;
+    stuck_vrf = 12'hfff;
+    stuck_pending = 0;
     force_vrf_pad = 1'b0;
     log_space_force = -1;
     txn_dirty = 1'b0;
@@ -2133,6 +2276,9 @@ module kc_upd_lpm_tb;
       row_used[0][r] = 1'b0;
       row_used[1][r] = 1'b0;
     end
+    foreach (l2_shadow[b, r]) l2_shadow[b][r] = '0;
+    foreach (l3_shadow[h, r]) l3_shadow[h][r] = '0;
+    clean_checks = 0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -2168,6 +2314,8 @@ module kc_upd_lpm_tb;
     case_random(RANDOM_OPS);
     case_uncorrectable();
     case_evac();
+    case_uncorrectable_log();
+    case_uncorrectable_pivot();
 
     wait_cycles(LKP_DEPTH + 8);
     lkp_run = 1'b0;
@@ -2182,6 +2330,7 @@ module kc_upd_lpm_tb;
              entry_splits, entry_merges, roots_emptied, l1_default_hits);
     $display("split evacuations %0d, buckets moved %0d, lookups checked during the moves %0d", evacs,
              evac_moved, evac_lookups);
+    $display("live word counts checked after %0d settles and aborts", clean_checks);
     for (int c = 0; c < RCODE_N; c++) begin
       $display("  code %s: %0d", kc_rcode_e'(c), code_seen[c]);
     end
@@ -2190,7 +2339,8 @@ module kc_upd_lpm_tb;
         (code_seen[RC_UNCORRECTABLE] < 3) || (code_seen[RC_BAD_COMMAND] == 0) ||
         (lookups_hit < 1000) || (pivots_removed == 0) || (entries_freed == 0) || (splits < 20) || (merges < 20) ||
         (default_hits < 100) || (entry_splits < 4) || (entry_merges < 2) || (roots_emptied == 0) ||
-        (l1_default_hits < 100) || (evacs < 4) || (evac_moved < 20) || (evac_lookups < 2000)) begin
+        (l1_default_hits < 100) || (evacs < 4) || (evac_moved < 20) || (evac_lookups < 2000) ||
+        (clean_checks < 100)) begin
       fail_count++;
       $display("FAIL coverage: a result code or the lookup hits were not reached");
     end
