@@ -15,6 +15,11 @@ export SDC_FILE      = $(KC_ROOT)/syn/kc_alpm.sdc
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES    = -D KC_ASAP7_MACROS
 export SYNTH_ARGS         = -noabc
+
+# Modules above the platform's keep size are mapped one at a time. The flow's ABC script computes
+# structural choices five times over, and on a flat netlist of thousands of wide equality compares
+# (ACL lanes, overflow array) that step did not finish in an hour.
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE    :=
 
 # Every RAM over 4,096 bits is a wrapper macro. The flop arrays below are larger and stay in flops.

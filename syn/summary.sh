@@ -7,9 +7,26 @@ shift
 
 # shellcheck disable=SC2086
 awk '
-  FNR == 1 {
+  function add_file() {
     area += file_area
+    cells += file_cells
+    flops += file_flops
+    macros += file_macros
+  }
+  FNR == 1 {
+    add_file()
     file_area = 0
+    file_cells = 0
+    file_flops = 0
+    file_macros = 0
+    delete seen
+  }
+
+  # a netlist kept in hierarchy is counted from its totals, which include the submodules
+  /=== design hierarchy ===/ {
+    file_cells = 0
+    file_flops = 0
+    file_macros = 0
     delete seen
   }
   /[Cc]hip area/ {
@@ -28,15 +45,15 @@ awk '
     if (name == "" || count == "" || seen[name]++) {
       next
     }
-    cells += count
+    file_cells += count
     if (name ~ /^fake/) {
-      macros += count
+      file_macros += count
     } else if (name ~ /DFF|DHL|DLL|SDF/) {
-      flops += count
+      file_flops += count
     }
   }
   END {
-    area += file_area
+    add_file()
     printf "cells %d, flops %d, macros %d, area %.0f um2\n", cells, flops, macros, area
   }
 ' $stats
