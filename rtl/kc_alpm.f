@@ -26,6 +26,7 @@ rtl/acl/kc_acl_crc.sv
 rtl/acl/kc_acl_hash.sv
 rtl/acl/kc_acl_lane.sv
 rtl/acl/kc_acl_merge.sv
+rtl/acl/kc_acl_ovf_cmp.sv
 rtl/acl/kc_acl_ovf.sv
 rtl/acl/kc_acl_lkp.sv
 rtl/resolve/kc_resolve.sv

@@ -22,6 +22,8 @@ module kc_acl_ovf
     output logic [ACL_OVF_IDX_W-1:0] ovf_acl_lkp_idx_s10
 );
 
+  localparam int CmpEntries = 16;
+  localparam int CmpBlocks = ACL_OVF_N / CmpEntries;
   localparam int PairN = ACL_OVF_N / 2;
   localparam int Level7N = PairN / 4;
   localparam int Level8N = Level7N / 4;
@@ -36,8 +38,6 @@ module kc_acl_ovf
   logic        [ACL_KEY_WIDE_W-1:0] ovf_value_q       [ACL_OVF_N];
   logic        [ACL_KEY_WIDE_W-1:0] ovf_mask_q        [ACL_OVF_N];
 
-  logic        [     ACL_OVF_N-1:0] ovf_match_c6;
-  kc_acl_res_t                      ovf_leaf_c6       [ACL_OVF_N];
   kc_acl_res_t                      ovf_pair_c6       [    PairN];
   logic                             ovf_active_s6;
   logic                             ovf_active_s7;
@@ -149,23 +149,37 @@ module kc_acl_ovf
 
   // compare and first pick
   // every field of an entry is taken in this one cycle, so a settle or rewrite one cycle later cannot mix into
-  // the lookup. the pair order does not depend on the key, so it settles beside the compare.
-  always_comb begin
-    for (int i = 0; i < ACL_OVF_N; i++) begin
-      ovf_match_c6[i] = acl_ovf_lkp_valid_s5 &&
-          entry_visible(ovf_state_q[i], ovf_tag_q[i], acl_ovf_lkp_parity_s5) &&
-          (ovf_wide_q[i] == acl_ovf_lkp_wide_s5) &&
-          ((acl_ovf_lkp_key_s5 & ovf_mask_q[i]) == ovf_value_q[i]);
-      ovf_leaf_c6[i].hit = ovf_match_c6[i];
-      ovf_leaf_c6[i].err = 1'b0;
-      ovf_leaf_c6[i].overflow = 1'b1;
-      ovf_leaf_c6[i].action = ovf_action_q[i];
-      ovf_leaf_c6[i].priority_value = ovf_priority_q[i];
-      ovf_leaf_c6[i].rule_id = ovf_rule_id_q[i];
-    end
-    for (int p = 0; p < PairN; p++) begin
-      ovf_pair_odd_c6[p] = second_wins(ovf_leaf_c6[2*p], ovf_leaf_c6[2*p+1]);
-      ovf_pair_c6[p] = ovf_pair_odd_c6[p] ? ovf_leaf_c6[2*p+1] : ovf_leaf_c6[2*p];
+  // the lookup. the pair order does not depend on the key, so it settles beside the compare. the compare sits
+  // in blocks of CmpEntries so that synthesis maps each block on its own, because one flat map of all 256
+  // entries does not finish.
+  for (genvar c = 0; c < CmpBlocks; c++) begin : g_cmp
+    localparam int First = c * CmpEntries;
+
+    kc_acl_res_t pair_c6    [CmpEntries/2];
+    logic        pair_odd_c6[CmpEntries/2];
+
+    kc_acl_ovf_cmp #(
+        .ENTRIES(CmpEntries)
+    ) u_cmp (
+        .cmp_valid_s5       (acl_ovf_lkp_valid_s5),
+        .cmp_wide_s5        (acl_ovf_lkp_wide_s5),
+        .cmp_parity_s5      (acl_ovf_lkp_parity_s5),
+        .cmp_key_s5         (acl_ovf_lkp_key_s5),
+        .ovf_cmp_state      (ovf_state_q[First+:CmpEntries]),
+        .ovf_cmp_tag        (ovf_tag_q[First+:CmpEntries]),
+        .ovf_cmp_wide       (ovf_wide_q[First+:CmpEntries]),
+        .ovf_cmp_priority   (ovf_priority_q[First+:CmpEntries]),
+        .ovf_cmp_rule_id    (ovf_rule_id_q[First+:CmpEntries]),
+        .ovf_cmp_action     (ovf_action_q[First+:CmpEntries]),
+        .ovf_cmp_value      (ovf_value_q[First+:CmpEntries]),
+        .ovf_cmp_mask       (ovf_mask_q[First+:CmpEntries]),
+        .cmp_ovf_pair_c6    (pair_c6),
+        .cmp_ovf_pair_odd_c6(pair_odd_c6)
+    );
+
+    for (genvar p = 0; p < CmpEntries / 2; p++) begin : g_pair
+      assign ovf_pair_c6[First/2+p]     = pair_c6[p];
+      assign ovf_pair_odd_c6[First/2+p] = pair_odd_c6[p];
     end
   end
 

@@ -83,6 +83,7 @@ module kc_upd_acl
   logic                                   group_refuse;
   logic              [     ACL_BANKS-1:0] cand;
   logic              [     ACL_ROW_W-1:0] bank_row            [ACL_BANKS];
+  logic                                   ovf_done;
   logic                                   ovf_found;
   logic                                   ovf_pend;
   logic              [ ACL_OVF_IDX_W-1:0] ovf_found_idx;
@@ -198,7 +199,7 @@ module kc_upd_acl
         else state_d = AU_HASH;
       end
       AU_HASH:  state_d = AU_READ;
-      AU_READ:  if (read_done) state_d = AU_PICK;
+      AU_READ:  if (read_done && ovf_done) state_d = AU_PICK;
       AU_PICK:  state_d = AU_PLAN;
       AU_PLAN:  state_d = (plan_c.add_valid || plan_c.old_valid) ? AU_WRITE : AU_DONE;
       AU_WRITE: if (write_done) state_d = AU_DONE;
@@ -424,6 +425,7 @@ module kc_upd_acl
       .cfg_find_bank         (upd_acl_bank_cfg),
       .ovf_upd_entries       (ovf_upd_entries),
       .find_all_row          (bank_row),
+      .find_acl_ovf_done     (ovf_done),
       .find_acl_ovf_found    (ovf_found),
       .find_acl_ovf_pend     (ovf_pend),
       .find_acl_ovf_found_idx(ovf_found_idx),

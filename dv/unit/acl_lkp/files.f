@@ -12,6 +12,7 @@ rtl/acl/kc_acl_hash.sv
 rtl/acl/kc_acl_lane.sv
 rtl/acl/kc_acl_merge.sv
 rtl/acl/kc_acl_lkp.sv
+rtl/acl/kc_acl_ovf_cmp.sv
 rtl/acl/kc_acl_ovf.sv
 rtl/chk/kc_tmem_bank_chk.sv
 rtl/chk/kc_fifo_chk.sv

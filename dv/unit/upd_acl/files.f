@@ -8,6 +8,7 @@ rtl/tmem/kc_tmem_bank.sv
 rtl/tmem/kc_tmem_ecc_rpt.sv
 rtl/tmem/kc_tmem_acl.sv
 rtl/acl/kc_acl_crc.sv
+rtl/acl/kc_acl_ovf_cmp.sv
 rtl/acl/kc_acl_ovf.sv
 rtl/upd/kc_upd_acl_pkg.sv
 rtl/upd/kc_upd_acl_cfg.sv
