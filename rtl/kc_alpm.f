@@ -58,6 +58,7 @@ rtl/upd/kc_upd_lpm_settle.sv
 rtl/upd/kc_upd_lpm.sv
 rtl/upd/kc_upd_acl_cfg.sv
 rtl/upd/kc_upd_acl_find.sv
+rtl/upd/kc_upd_acl_eval.sv
 rtl/upd/kc_upd_acl_rows.sv
 rtl/upd/kc_upd_acl_settle.sv
 rtl/upd/kc_upd_acl.sv

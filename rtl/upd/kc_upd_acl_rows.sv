@@ -96,30 +96,17 @@ module kc_upd_acl_rows
   logic                 [ACL_SLOTS-1:0] wr_mask   [ACL_BANKS];
   kc_acl_row_t                          wr_data   [ACL_BANKS];
 
-  // candidate row evaluation; a present rule is valid or pending-add, a free slot is empty
-  always_comb begin
-    for (int b = 0; b < ACL_BANKS; b++) begin
-      eval_c[b] = '0;
-      for (int s = ACL_SLOTS - 1; s >= 0; s--) begin
-        if (!tmem_upd_acl_mnt_rerr[b][s] &&
-            ((tmem_upd_acl_mnt_rdata[b][s].state == ST_VALID) ||
-             (tmem_upd_acl_mnt_rdata[b][s].state == ST_PEND_ADD)) &&
-            (tmem_upd_acl_mnt_rdata[b][s].wide == acl_rows_cmd.wide) &&
-            (tmem_upd_acl_mnt_rdata[b][s].rule_id == acl_rows_cmd.rule_id) &&
-            (tmem_upd_acl_mnt_rdata[b][s].value == acl_rows_cmd.value)) begin
-          eval_c[b].found          = 1'b1;
-          eval_c[b].found_pend     = (tmem_upd_acl_mnt_rdata[b][s].state == ST_PEND_ADD);
-          eval_c[b].found_slot     = ACL_SLOT_IDX_W'(s);
-          eval_c[b].found_priority = tmem_upd_acl_mnt_rdata[b][s].priority_value;
-          eval_c[b].found_action   = tmem_upd_acl_mnt_rdata[b][s].action;
-        end
-        if (!tmem_upd_acl_mnt_rerr[b][s] && (tmem_upd_acl_mnt_rdata[b][s].state == ST_EMPTY)) begin
-          eval_c[b].free      = eval_c[b].free + 1'b1;
-          eval_c[b].free_slot = ACL_SLOT_IDX_W'(s);
-        end
-      end
-      eval_c[b].err = |tmem_upd_acl_mnt_rerr[b];
-    end
+  // candidate row evaluation
+  // one block per bank, so that synthesis maps each bank's four 340-bit compares on its own
+  for (genvar b = 0; b < ACL_BANKS; b++) begin : g_eval
+    kc_upd_acl_eval u_eval (
+        .eval_wide      (acl_rows_cmd.wide),
+        .eval_rule_id   (acl_rows_cmd.rule_id),
+        .eval_value     (acl_rows_cmd.value),
+        .tmem_eval_rdata(tmem_upd_acl_mnt_rdata[b]),
+        .tmem_eval_rerr (tmem_upd_acl_mnt_rerr[b]),
+        .eval_rows_row  (eval_c[b])
+    );
   end
 
   // candidate reads, all banks at once

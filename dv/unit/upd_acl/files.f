@@ -13,6 +13,7 @@ rtl/acl/kc_acl_ovf.sv
 rtl/upd/kc_upd_acl_pkg.sv
 rtl/upd/kc_upd_acl_cfg.sv
 rtl/upd/kc_upd_acl_find.sv
+rtl/upd/kc_upd_acl_eval.sv
 rtl/upd/kc_upd_acl_rows.sv
 rtl/upd/kc_upd_acl_settle.sv
 rtl/upd/kc_upd_acl.sv
