@@ -21,7 +21,7 @@ written as zero and never read. ``kc_sram_1r1w`` does the same on fakeregfile ma
 the macro width, packs several words side by side in one macro row and writes one of them through the macro's bit
 mask. Its write-first bypass for a read and a write of the same address stays in the wrapper for both views.
 
-.. list-table:: Mapping of the full-size design
+.. list-table:: Mapping of the exact-match and key-profile arrays
    :header-rows: 1
    :widths: 26 18 22 18 8 8
 
@@ -108,52 +108,166 @@ timing. A failing path is fixed in the RTL.
 Synthesis and timing run
 ------------------------
 
-``make synth`` runs the flow's ``synth`` step with ``syn/config.mk`` (slang front end, ``SYNTH_ARGS = -noabc``, the
-macros as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, corner WC), then ``syn/sta.tcl`` in OpenSTA twice: setup at
-the slow corner (SS libraries) and hold at the fast corner (FF libraries). The macro Liberty files have a single
-corner and are read in both. ``FLOW_HOME`` must name the flow directory of OpenROAD-flow-scripts. Every output goes to
-``$(BUILD)/synth``: the flow's results, logs and reports, and ``sta_slow.rpt`` and ``sta_fast.rpt``.
+The whole design does not fit in memory as one flat netlist, so ``make synth`` builds it in parts. Every child of
+``kc_alpm`` is synthesized as its own netlist by ``make synth-unit UNIT=<module>``, which is repeated only when one of
+the child's sources, ``syn/config.mk``, ``syn/kc_alpm.sdc`` or ``syn/sta.tcl`` changes. The top is then synthesized
+with its children as black boxes, and the timing is checked on all netlists linked together, so paths that cross
+from one child to another are counted. ``FLOW_HOME`` must name the flow directory of OpenROAD-flow-scripts.
 
-The flow refuses an inferred memory above ``SYNTH_MEMORY_MAX_BITS``. Two flop arrays exceed the default of 4,096 bits,
-the stash keys (64 x 144 bits, compared all at once, so no macro can hold them) and the command queue (64 x 65 bits),
-and the limit is set to 9,216 bits, the size of the larger.
+Each synthesis is the flow's ``synth`` step with ``syn/config.mk``: slang front end, ``SYNTH_ARGS = -noabc``,
+hierarchical mapping, the macros as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, corner WC. Each netlist is then timed
+by ``syn/sta.tcl`` in OpenSTA twice, setup at the slow corner (SS libraries) and hold at the fast corner (FF
+libraries). The macro Liberty files have a single corner and are read in both. The results are placed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Path
+     - Contents
+   * - ``$(BUILD)/synth_units/<module>``
+     - Flow results, logs and reports of one child, ``sta_slow.rpt``, ``sta_fast.rpt`` and ``seconds`` (run time)
+   * - ``$(BUILD)/synth``
+     - The same for the top, the timing of the linked netlists, and ``figures.txt``, one row of figures per netlist
+
+``make synth-units`` runs the same steps on the modules named in ``SYN_UNITS``, which can be any module of the design.
+
+Hierarchical mapping
+~~~~~~~~~~~~~~~~~~~~
+
+``SYNTH_HIERARCHICAL = 1`` keeps every module above the platform's keep size (``SYNTH_MINIMUM_KEEP_SIZE``, 1,000 gate
+equivalents on ASAP7) as its own module, and ABC maps one module at a time. The flow's ABC script computes structural
+choices six times (``&dch`` once, ``&synch2`` five times), and that step grows much faster than the netlist. Wide
+equality compares are its worst case: the AND of hundreds of XNORs is zero for almost every random pattern, so
+thousands of nodes look equivalent in simulation and must be told apart by the SAT solver. One ACL lane (eight
+320-bit compares, 8,191 AIG nodes) spends 13 s in ``&dch`` and 4 s to 5 s in each ``&synch2`` of a 50 s map (wall-clock
+time on a loaded machine). The flat ACL lookup holds 16 such lanes and 16 CRC trees and stayed in ABC for over an
+hour.
+
+The slang front end gives every instance its own module name, so the 16 lanes are still mapped 16 times, but each
+map is small. A compare array written as one always block would stay one module, so the ACL overflow compare is
+placed in 16 blocks of 16 entries (``kc_acl_ovf_cmp``), each mapped on its own.
+
+Flop arrays
+~~~~~~~~~~~
+
+The flow refuses an inferred memory above ``SYNTH_MEMORY_MAX_BITS``. Every RAM above 4,096 bits is a wrapper macro,
+and the flop arrays below are larger and stay in flops. The limit is set to 81,920 bits, the size of the largest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Array
+     - Size
+     - Reason for flops
+   * - ACL overflow values and masks
+     - 256 x 320 each
+     - Read whole in every lookup
+   * - ALPM L1 pivot keys and pointers
+     - 512 x 76, 512 x 57 (twice)
+     - Read whole in every lookup
+   * - ACL bank masks
+     - 32 x 320
+     - Read whole in every lookup
+   * - Stash keys
+     - 64 x 144
+     - Compared all at once
+   * - ACL overflow actions
+     - 256 x 24
+     - Read whole in every lookup
+   * - ACL settle lane buffer
+     - 4 x 1,520
+     - Four-row staging buffer
+   * - Host command and receipt queues
+     - 64 x 65
+     - One bit wider than the widest register file
 
 Measured figures
 ----------------
 
-The figures below were measured by ``make synth`` on the full-size design, setup at the slow corner and hold at the
-fast corner, both with an ideal clock and without wire load.
+The figures below are per netlist before placement, with an ideal clock and without wire load. Setup is checked
+at the slow corner and hold at the fast corner. A slack is the worst over every endpoint of the netlist, the
+input and output budget of ``syn/kc_alpm.sdc`` included, and no endpoint fails unless the table says so.
+
+The rows below are every netlist that has been synthesized and timed with the current RTL of its child. The first
+four come from ``make synth`` with flat mapping, a run that was stopped while it mapped ``kc_tmem``. ``kc_acl_lkp``
+comes from ``make synth-unit UNIT=kc_acl_lkp`` with hierarchical mapping. The hold slack of all five is from
+``syn/sta.tcl`` at the fast corner on the same netlists, the check that ``make synth-unit`` runs after setup. Run
+times are wall-clock on a shared machine with a load average of 20 to 45.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 16 12 10 8 7 10 14 12 11
 
-   * - Quantity
-     - Value
-   * - Cells, macros included
-     - 548,619
-   * - Flops
-     - 66,429 (60,487 without reset, 5,942 with asynchronous clear)
-   * - Macros
-     - 69: 64 ``fakeram7_256x256`` and 5 ``fakeregfile_64x64``
-   * - Area
-     - 248,694 um2
-   * - Setup, slow corner
-     - worst slack +1,190.1 ps (``s_axi_araddr`` to ``s_axi_arready``), no failing endpoint
-   * - Hold, fast corner
-     - worst slack +3.4 ps, no failing endpoint
-   * - Run time
-     - 1,771 s
+   * - Netlist
+     - Mapping
+     - Cells
+     - Flops
+     - Macros
+     - Area (um2)
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Run time (s)
+   * - ``kc_rst_sync``
+     - flat
+     - 5
+     - 2
+     - 0
+     - 1
+     - +1,883.9
+     - +34.3
+     - 18
+   * - ``kc_keybld``
+     - flat
+     - 112,698
+     - 6,130
+     - 15 ``fakeregfile_64x64``
+     - 15,612
+     - +1,214.7
+     - +35.8
+     - 143
+   * - ``kc_em_lkp``
+     - flat
+     - 20,935
+     - 1,680
+     - 0
+     - 2,464
+     - +1,499.3
+     - +30.8
+     - 42
+   * - ``kc_em_stash``
+     - flat
+     - 60,777
+     - 12,767
+     - 0
+     - 9,453
+     - +1,530.5
+     - +47.1
+     - 107
+   * - ``kc_acl_lkp``
+     - hierarchical
+     - 265,298
+     - 18,089
+     - 0
+     - 35,332
+     - +1,201.9
+     - +30.8
+     - 5,583
 
-Synthesis keeps only logic that reaches an output, so two macro groups of the mapping table are missing from these
-figures. The hit and age memory (16 macros) is read only by the aging scan port, which nothing outside
-``kc_hitmem`` uses yet, and ten of the fifteen key-profile columns hold only the LPM and ACL byte selects, whose
-engines are not built. Both return, with their logic, when those units are connected.
+The worst setup path of ``kc_acl_lkp`` runs from the key width bit at the input (``keybld_acl_key_s4[320]``, inside
+its 500 ps budget) through the group key mask and a CRC tree to ``hash_group_crc_s5`` (18 cells, arrival 1,289.5 ps).
+Its worst register-to-register path runs from a lane result to the first merge level (23 cells, +1,466.7 ps). The
+worst setup paths of the other children also start at an input port (``kc_keybld``: ``host_keybld_prof_addr`` to the
+profile RAM bypass register, 11 cells). The worst hold paths are flop-to-flop paths through no logic.
 
-The first run failed setup by 1,696.9 ps on 32 endpoints, every one a bit of the update engine's first hash stage.
-The package function ``crc32c_key`` with the key length chosen at run time synthesized to a serial chain of about 80
-gates. The update engine and the rehash now compute the CRC through ``kc_em_crc``, two constant XOR matrices of
-balanced parity trees, as the lookup pipe does, and the figures above are from the run after that change.
+``kc_acl_lkp`` took 5,583 s of wall-clock time at about 30% of one core, which is 1,763 s of CPU time (synthesis
+and the setup check), with a peak of 1.3 GB.
+
+The other 17 children (the table memories, ``kc_hitmem``, the ALPM and ACL lookup parts, the resolver, every
+update engine and the host interface) and the top have not been synthesized with the current RTL and set-up, so
+the linked design has no figures yet and paths between children are unchecked. The complete run is
+``make synth``, which writes all rows to ``$(BUILD)/synth/figures.txt``.
 
 Not run
 -------
