@@ -26,6 +26,7 @@ rtl/acl/kc_acl_crc.sv
 rtl/acl/kc_acl_hash.sv
 rtl/acl/kc_acl_lane.sv
 rtl/acl/kc_acl_merge.sv
+rtl/acl/kc_acl_ovf_cmp.sv
 rtl/acl/kc_acl_ovf.sv
 rtl/acl/kc_acl_lkp.sv
 rtl/resolve/kc_resolve.sv
@@ -67,6 +68,7 @@ rtl/upd/kc_upd_lpm_evac.sv
 rtl/upd/kc_upd_lpm.sv
 rtl/upd/kc_upd_acl_cfg.sv
 rtl/upd/kc_upd_acl_find.sv
+rtl/upd/kc_upd_acl_eval.sv
 rtl/upd/kc_upd_acl_rows.sv
 rtl/upd/kc_upd_acl_settle.sv
 rtl/upd/kc_upd_acl.sv
