@@ -3084,8 +3084,8 @@ module kc_upd_em_tb;
     check(
         (aged_expected >= 100) && (aged_wide >= 20) && (aged_skipped >= 100) &&
               (aged_upper >= 5) && (aged_static >= 5) && (aged_failed >= 1) &&
-              (aged_stash >= 1) && (aged_drops >= 1),
-        "aged scenario counts");
+              (aged_stash >= 1) && (aged_drops == 0),
+        "aged scenario counts, and no offer dropped since every offer is taken in its turn");
   endtask
 
   // two-beat audit receipts under backpressure, and an audit refused inside a transaction

@@ -625,8 +625,31 @@ module tb_upd_scan;
       back_to_back = 0;
       rehash_rows = 0;
       clear_percent = 3;
+      cmd_percent = 2;
     end
-    if (saturated < 10000) fail($sformatf("only %0d steps of a slot at age 3", saturated));
+    // without hits or clears every slot reaches age 3 and stays there
+    next_limit = 3;
+    next_interval = 0;
+    hit_percent = 0;
+    clear_percent = 0;
+    cmd_percent = 0;
+    accept_percent = 100;
+    saturated = 0;
+    begin
+      int passes_from;
+      passes_from = scan_host_passes;
+      while (scan_host_passes < passes_from + 5 && cycle < 60_000_000) run_cycle();
+    end
+    $display("saturation: %0d steps of a slot at age 3", saturated);
+    if (saturated < 2 * Rows * EM_SLOTS) fail($sformatf("only %0d steps of a slot at age 3", saturated));
+    for (int a = 0; a < Rows; a++) begin
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        if (model_row[a][s] != 3'b110) begin
+          fail($sformatf("row %0d slot %0d at %b after passes without hits", a, s, model_row[a][s]));
+          break;
+        end
+      end
+    end
 
     // drain
     next_enable = 0;
