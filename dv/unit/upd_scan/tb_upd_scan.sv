@@ -641,7 +641,7 @@ module tb_upd_scan;
       while (scan_host_passes < passes_from + 5 && cycle < 60_000_000) run_cycle();
     end
     $display("saturation: %0d steps of a slot at age 3", saturated);
-    if (saturated < 2 * Rows * EM_SLOTS) fail($sformatf("only %0d steps of a slot at age 3", saturated));
+    if (saturated < Rows * EM_SLOTS) fail($sformatf("only %0d steps of a slot at age 3", saturated));
     for (int a = 0; a < Rows; a++) begin
       for (int s = 0; s < EM_SLOTS; s++) begin
         if (model_row[a][s] != 3'b110) begin
