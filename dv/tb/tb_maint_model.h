@@ -270,8 +270,9 @@ struct AuditModel {
     last_result = r;
     last_table = table;
     want.code = kc::kOk;
-    // rows freed by a settle keep their pivots, so the l2 digest and live count are taken from the block and
-    // compared between audits
+    // the l2 pivots depend on where the engine placed its splits, which this model does not follow, so the l2
+    // digest and live count are taken from the block and compared between audits (audit_live_counts checks the
+    // count against the allocation policy)
     tail = {{r.beat(), r.crc_known ? ~uint64_t(0) : 0xFFFFull}};
     return true;
   }

@@ -1800,8 +1800,18 @@ void lpm_set_split(Env& env) {
     env.wait_commands();
     env.run(300);
   }
-  expect_quiet_tables(env);
-  for (const auto& s : splits) expect(env.receipt_of(s).got.code == rc::kOk, "a SET_SPLIT was refused");
+  // at 6,144 every row holds IPv4 buckets, so the live IPv6 buckets have nowhere to go and the move is refused
+  const auto& u = env.model.unpredicted();
+  expect(u.lpm_table_full == 0 && u.txn_too_large == 0 && u.split_full == 1,
+         format("refusals: lpm TABLE_FULL %llu, TXN_TOO_LARGE %llu, SET_SPLIT TABLE_FULL %llu (one expected)",
+                (unsigned long long)u.lpm_table_full, (unsigned long long)u.txn_too_large,
+                (unsigned long long)u.split_full));
+  const int rows[] = {1024, 5500, 6144, 4000, 2500, 3000};
+  for (size_t i = 0; i < splits.size(); ++i) {
+    const uint8_t code = env.receipt_of(splits[i]).got.code;
+    expect(code == (rows[i] == 6144 ? rc::kTableFull : rc::kOk),
+           format("SET_SPLIT %d answered code %u", rows[i], code));
+  }
   expect(env.model.split() == 3000, "the model did not follow the split");
   expect(counts.lpm_hit > 10000, "too few lookups hit routes");
 }
