@@ -74,13 +74,13 @@ UNIT_BINS := $(BUILD)/unit_tmem/Vtb_tmem $(BUILD)/unit_upd_em/Vtb_upd_em $(BUILD
 # unit testbenches of the alpm and acl engines add their rules and binaries
 include $(wildcard dv/unit/*/unit.mk)
 
-# the harness first, because it takes longest; the binaries build two at a time, each with half the cores, to stay
-# within memory
+# the harness first, because it takes longest. Every verilator build joins the jobserver of this make, so all of
+# them together run at most JOBS front ends and compilers.
 SIM_BINS := $(BUILD)/tb/V$(TOP) $(UNIT_BINS) $(BUILD)/model/model_selftest
 
 .PHONY: sims
 sims:
-	$(MAKE) -j2 JOBS=$$(( ($(JOBS) + 1) / 2 )) $(SIM_BINS)
+	$(MAKE) -j$(JOBS) $(SIM_BINS)
 
 # every run of a coverage build writes its own data file, which make coverage merges
 test: sims

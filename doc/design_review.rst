@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it, each working concrete cases through it
 step by step. Every fault they could show is listed here with its fix and the test or run that covers it. A second
-review of the plan added the cases R2-1 to R2-5, and the allocator and placement models added CR-1 and CR-2. A row whose test is not written yet says so, and the README's
-known-issues list carries it.
+review of the plan added the cases R2-1 to R2-5, and the allocator and placement models added CR-1 and CR-2. A review
+of the code after the fourth landing added CR-4 to CR-13. A row whose test is not written yet, or whose test still
+fails, says so, and the README's known-issues list carries it.
 
 .. list-table::
    :header-rows: 1
@@ -135,8 +136,9 @@ known-issues list carries it.
      - Clearing a route slot must recompute every default that could have come from its bucket and publish the
        change in one commit. Until the ALPM engine can do that, the audit reports an uncorrectable L3 or L2 word and
        leaves it as stored.
-     - ``audit_digest`` (uncorrectable words counted), ``dv/unit/upd_audit`` (L2 and L3 left as stored). The
-       recompute is not built.
+     - ``audit_digest`` (uncorrectable words counted), ``dv/unit/upd_audit`` (L2 and L3 left as stored). The clearing
+       and recompute are specified in :doc:`interface` (Clearing LPM words) and not built, so ``audit_repair`` fails
+       and is listed.
    * - R2-4
      - With 16 groups of one bank each, unequal groups (15 of 200 rules and one of 1,096) cannot hold 4K rules.
      - medium
@@ -165,3 +167,76 @@ known-issues list carries it.
      - 32 banks of 64 rows, given to groups in proportion to their rules. The two banks of a lane reduce to a lane
        winner before the 17-way merge.
      - ``make acl-placement``, ``dv/unit/acl_lkp``, ``dv/unit/upd_acl``.
+   * - CR-4
+     - ``SET_SPLIT`` toward a row that holds a live bucket of the other family answers ``TABLE_FULL``, so the split
+       can move only over free rows.
+     - high
+     - Outside a transaction the live buckets of the rows that change family are copied to free buckets of their
+       family, the L2 rows naming them are copied with the new pointers, and the L1 entries take the new rows in a
+       commit of the move's own. The old buckets are freed at settle, and only then does the split move.
+       ``TABLE_FULL`` with every table unchanged when the other rows cannot take the buckets. Inside an open
+       transaction the split still moves only over free rows.
+     - ``lpm_set_split``, ``lpm_split_evac``, ``lpm_set_split_churn``, ``dv/unit/upd_lpm`` (``case_evac``).
+   * - CR-5
+     - No full-design timing exists. Flat synthesis ran out of memory, the per-child run did not finish, and the ACL
+       lookup stayed in logic mapping for over an hour.
+     - high
+     - Hierarchical mapping in the flow (each module mapped alone), and the wide compare arrays of the ACL overflow
+       array and of the ACL update engine split into blocks.
+     - ``make synth`` (five of 22 children timed, every one with positive setup and hold slack, :doc:`physical`).
+       The other children, the top and the linked timing are not run.
+   * - CR-6
+     - CI took 70 minutes on 8 cores, and one job waited 30 minutes for a known time-out.
+     - high
+     - The simulators are built once, with coverage counters, so ``make coverage`` builds nothing. The fills and the
+       full update-rate run move to ``make targets`` with short forms in CI. ``make elab`` reads each child alone.
+       Cold code is compiled at ``-O0``.
+     - ``.ci/run`` (time in the README).
+   * - CR-7
+     - A compaction hands the hit-bit move over before its row write. If that write waits for its port more than 22
+       cycles, a late hit of the moved entry lands in the slot of another key.
+     - high
+     - The move is handed over when the row write is reported done, and a checker asserts it.
+     - ``dv/unit/upd_em``, ``hit_port_hold`` (a lookup stream on the compacted row's sub-bank holds the port past 22
+       cycles).
+   * - CR-8
+     - The aging scan takes no step while a rehash runs or while commands arrive back to back.
+     - medium
+     - A due step gets a turn at the next boundary between commands or rehash rows. The specification states the
+       bound of one pass.
+     - ``dv/unit/upd_scan``, ``dv/unit/upd_em`` (passes under back-to-back commands and during rehashes, age
+       saturation at 3), ``aging_commands``, ``aging_rehash``.
+   * - CR-9
+     - L2 rows and L3 buckets freed by a settle keep their old contents, so ``AUDIT`` counts 38 live pivots where 20
+       are reachable.
+     - medium
+     - A settle or abort writes every L2 row and L3 bucket freed by its transaction empty, before the next command
+       starts.
+     - ``dv/unit/upd_lpm`` (live words counted against its model after every settle and abort), ``audit_digest``
+       (20 live pivots), ``audit_live_counts``. The clearing of uncorrectable words is R2-3.
+   * - CR-10
+     - The update rate was measured on a table of 2,000 to 6,000 routes, and the RTL fill once, on one IPv4 set.
+     - medium
+     - RTL fills of every route set of the allocator model, and the update rate on a table filled to at least 80 %
+       of nominal.
+     - Not done. ``make targets`` holds the IPv4 fills of the unit testbench and of the top level and the full
+       update-rate run, none of them run on this release.
+   * - CR-11
+     - The harness ignores assertion failures in the first two clock edges after power-up, so a real failure there
+       is hidden.
+     - low
+     - Every checker arms its assertions only after a reset it has seen, and the harness checks assertions from the
+       first edge.
+     - ``em_basic``, ``reset_first_cycle`` and ``reset_mid_traffic`` with ``+verilator+seed+1`` to ``4``.
+   * - CR-12
+     - The heavy-path walk is written twice, the ``kc_hitmem`` checker bind three times, and four files pass 600
+       lines.
+     - low
+     - One parameterised walk (``kc_upd_lpm_heavy``), one bind file, and the controller and the rehash engine split
+       by function. ``kc_upd_lpm.sv`` and ``kc_upd_lpm_plan.sv`` are still over 600 lines.
+     - Unit and top-level tests of the split modules.
+   * - CR-13
+     - The ACL update engine compares value, mask and rule ID of all 256 overflow entries in one cycle.
+     - medium
+     - The find scans 16 entries a cycle.
+     - ``dv/unit/upd_acl``, ``acl_groups``, ``acl_random``, ``acl_layouts``.

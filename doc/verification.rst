@@ -7,11 +7,72 @@ feeds every command to the model as it is sent, and checks every result against 
 result carries. Where the model and the RTL disagree, the specification decides which one is fixed.
 
 Every run starts from random initial state (Verilator ``--x-initial unique`` with ``+verilator+rand+reset+2``) with
-the bound checker modules and their concurrent assertions enabled. A test fails on any assertion, on a mismatch, on a
-receipt that differs from the model's, or when its cycle watchdog sees no progress. ``make test`` runs every case of
-``dv/tests/cases/top.list`` with its seed, the unit testbenches and the model's self-test, and ends with the line
-``N passed, N failed``. Cases listed in ``dv/tests/cases/known_fail.list`` are run and reported but do not fail the
-target. Each of them is in the README's known-issues list.
+the bound checker modules and their concurrent assertions enabled. Each checker arms its assertions after the first
+reset it has seen, and the harness checks them from the first clock edge. A test fails on any assertion, on a
+mismatch, on a receipt that differs from the model's, or when its cycle watchdog sees no progress. ``make test`` runs
+every case of ``dv/tests/cases/top.list`` with its seed, the unit testbenches of ``dv/tests/cases/unit.list`` and the
+model's self-test, in parallel, and ends with the line ``ci: N passed, N failed``. Cases listed in
+``dv/tests/cases/known_fail.list`` are run and reported but do not fail the target. Each of them is in the README's
+known-issues list. A run that passes its wall-clock guard of 20 minutes is reported as a time-out and fails.
+
+Continuous integration
+----------------------
+
+CI runs ``make lint test elab coverage formal mutants`` on a clean clone. The table says which build each check
+reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Target
+     - Build and check
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on the synthesis file list and on the list with the checkers, and Verible's
+       format check of every file. Every waiver is in ``rtl/lint.vlt`` or inline, with its reason.
+   * - ``test``
+     - One build of the top-level harness and one of each unit testbench, all with coverage counters. The harness
+       build sees the whole flat design, and a combinational loop (Verilator ``UNOPTFLAT``) stops it.
+   * - ``elab``
+     - Yosys with ``read_slang``. Every child of ``kc_alpm`` is read as its own top, with its own children
+       flattened, and checked for latches, combinational loops, undriven and multiply driven nets. The top is
+       checked with its children as black boxes, and ``kc_upd_lpm`` the same way one level further down, with each
+       of its parts checked alone. The reads run in parallel. A flat read of the whole design needs over 10 GB and
+       its loop check grows faster than the netlist, so no flat read is made. Loops through several children are
+       found by the harness build above.
+   * - ``coverage``
+     - The data files that the runs of ``make test`` wrote, merged and reported (see Coverage below).
+   * - ``formal``
+     - The SymbiYosys tasks of :doc:`formal`.
+   * - ``mutants``
+     - The rows of ``dv/mutants/mutants.tsv`` that a unit testbench catches, each on its own copy of the tree.
+
+Runs that measure the targets are too long for CI and are listed in ``dv/tests/cases/targets.list``, which ``make
+targets`` runs in parallel with a guard of four hours per run. CI runs shorter forms of the same paths with the same
+checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Target run
+     - Measures
+     - Short form in CI
+   * - ``lpm_update_rate_full``
+     - 10,000 route inserts and deletes under 75 % lookup load, at most 4,000,000 cycles
+     - ``lpm_update_rate`` with ``+commands=2000``, at most 400 cycles per command
+   * - ``lpm_fill_ipv4``
+     - IPv4 routes of the unit testbench's fill mode until the first ``TABLE_FULL``, at least 85 % of nominal
+     - ``unit_upd_lpm``, ``lpm_vrfs``, ``lpm_split_traffic``
+   * - ``lpm_fill_ipv4_top``
+     - The same at the top level under lookups
+     - ``lpm_vrfs``, ``lpm_nested``, ``lpm_defaults``
+   * - ``em_fill_0`` to ``em_fill_2``
+     - EM load factor at the first failed insert in the unit testbench, 72-bit, 144-bit and an even mix
+     - ``unit_upd_em``, ``stash_overflow``, ``cuckoo_moves``
+   * - ``em_fill_top_72``, ``em_fill_top_144``, ``em_fill_top_mix``
+     - The same at the top level under lookups in at least 75 % of cycles
+     - ``em_random``, ``cuckoo_moves``
 
 The model keeps the tables of every epoch still in the pipe as an undo log: the EM slots and stash, the LPM routes
 of each VRF and family, and the ACL rules with the place of each one. The LPM answer is the longest route of the
@@ -155,8 +216,8 @@ These cases wait for the parts that later releases add. Each one checks a rule o
 :doc:`design_review`.
 
 * A fill run that starts after heavy route deletion in another VRF (R2-1). Today it runs in the allocator model only.
-* ACL layouts of unequal groups, such as 15 groups of 200 rules and one of 1,096 (R2-4).
-* LPM fill at the capacity target with lookups, and ACL fill to 4,096 rules, at the top level.
+* RTL fills of the IPv6, many-VRF, skewed, clustered and churn route sets of the allocator model, which today are
+  measured in the model only.
 
 Long runs
 ---------
@@ -164,7 +225,7 @@ Long runs
 ``em_fill_top_72``, ``em_fill_top_144`` and ``em_fill_top_mix`` fill the EM table at the top level with random keys
 of one width or an even mix, one insert per transaction, while lookups take at least 75 % of cycles. Each stops
 at the first failed insert, prints the load factor (bucket slots used over 32,768) at that point and fails below
-90 %. They are not in ``top.list`` and are run by name.
+90 %. They run in ``make targets``.
 
 Unit testbenches
 ----------------
@@ -178,9 +239,10 @@ and looks up the key in flight at every epoch still in the pipe in every cycle.
 Formal proofs
 -------------
 
-``make formal`` proves the properties listed in :doc:`formal` with SymbiYosys, on the FIFO, a small table-memory
-bank, the stash and the command queues. Each property is also a concurrent assertion of a checker module, so the
-simulations check it too.
+``make formal`` proves the properties listed in :doc:`formal` with SymbiYosys: the FIFO, a small table-memory bank,
+the stash, the command queues, SECDED at every codeword width, the ACL lane and merge winners, the L2 pivot select
+and the range checkers. Each property is also a concurrent assertion of a checker module, so the simulations check it
+too.
 
 Protocol models
 ---------------
@@ -274,7 +336,7 @@ Coverage
 --------
 
 The CI simulators are built with Verilator line and branch coverage and with the cover properties of the checkers
-(``COV_FLAGS`` in ``dv/cov/coverage.mk``: ``--coverage-line --coverage-user``, no toggle coverage). Every run of
+(``COVERAGE`` in the ``Makefile``: ``--coverage-line --coverage-user``, no toggle coverage). Every run of
 ``make test`` writes its own data file into ``$(BUILD)/cov/data``. ``make coverage`` builds nothing. It merges every
 ``.dat`` file of that folder (``COV_DATA`` names another) with ``verilator_coverage`` and places the results in
 ``$(BUILD)/cov``.
@@ -297,7 +359,7 @@ The CI simulators are built with Verilator line and branch coverage and with the
      - Every point not reached and not excluded, with its source line
 
 The upd_em testbench ends with a DPI call of ``exit``, which never returns to the main that Verilator generates, so
-its coverage build must use the main in ``dv/cov/kc_cov_main.cpp`` (``COV_UNIT_FLAGS``), which writes the data at
+every unit testbench of a coverage build uses the main in ``dv/cov/kc_cov_main.cpp``, which writes the data at
 exit.
 
 The figures count Verilator's coverage points of every module under ``rtl/``. The checkers in ``rtl/chk`` and the
