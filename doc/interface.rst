@@ -1082,7 +1082,8 @@ buckets out of those rows in two passes over the L1 entries of the evacuated fam
 2. The command fails with ``TABLE_FULL`` when the marked buckets outnumber the free buckets of the family beyond
    the new split (free halves of rows below it for IPv4, rows at or above it with both halves free for IPv6), or
    when an L2 bank has fewer free rows than the entries with a marked pivot in that bank. It fails with
-   ``UNCORRECTABLE`` when a pivot of a row it read, or a slot of a marked bucket, is uncorrectable. A failed
+   ``UNCORRECTABLE`` when a pivot of a row it read, or a slot of a marked bucket, is uncorrectable. When both apply
+   the code is ``UNCORRECTABLE``, because every marked bucket is read before the free buckets are counted. A failed
    ``SET_SPLIT`` writes nothing and leaves the split as it was.
 3. The move pass takes the marked pivots of each entry in order of bank and slot. Each marked bucket is copied
    unchanged into the lowest free bucket of its family beyond the new split (lowest row, then half 0 before half 1

@@ -172,7 +172,8 @@ Features and checks not finished for release 1.0:
   top-level model checks the keys and results of every lookup but not where entries sit. Inside a transaction the
   model learns a chain's moved entries only from the receipt, so tests that run chains inside transactions can flag a
   lookup that finds a moved entry in its stash copy. Hit and age bits moved by cuckoo chains are checked exactly only
-  in the unit testbench `dv/unit/hitmem`.
+  in the unit testbench `dv/unit/hitmem`, and those of a compaction whose row write is held past the lookup latency
+  in `dv/unit/upd_em` and `hit_port_hold`.
 - The aging bound's terms for the longest command and for removals cannot be measured exactly at the ports, so the
   top-level aging tests check a looser bound than the specification's.
 - Rule IDs are unique only among rules with the same match. Two ACL rules with different matches and one rule ID can
