@@ -13,7 +13,7 @@ mismatch, on a receipt that differs from the model's, or when its cycle watchdog
 every case of ``dv/tests/cases/top.list`` with its seed, the unit testbenches of ``dv/tests/cases/unit.list`` and the
 model's self-test, in parallel, and ends with the line ``ci: N passed, N failed``. Cases listed in
 ``dv/tests/cases/known_fail.list`` are run and reported but do not fail the target. Each of them is in the README's
-known-issues list. A run that passes its wall-clock guard of 20 minutes is reported as a time-out and fails.
+known-issues list. A run that passes its wall-clock guard of 30 minutes is reported as a time-out and fails.
 
 Continuous integration
 ----------------------

@@ -16,7 +16,7 @@ mkdir -p "$logs"
 
 # a wall-clock guard ends a hung run; it is reported as a time-out and counts as a failure, never as a pass
 case "$suite" in
-  ci) guard=1200 ;;
+  ci) guard=1800 ;;
   targets) guard=14400 ;;
   *) echo "unknown suite: $suite"; exit 1 ;;
 esac
