@@ -28,6 +28,8 @@ module kc_upd_scan_miter
     logic [HitRowW-1:0]  peek_data;
     logic [HitAddrW:0]   cursor;
     logic [15:0]         passes;
+    logic                due;
+    logic                busy;
     logic                aged_valid;
     kc_em_hit_loc_t      aged_loc;
     logic                req;
@@ -53,6 +55,8 @@ module kc_upd_scan_miter
       .scan_host_cursor    (gold_out.cursor),
       .scan_host_passes    (gold_out.passes),
       .ctrl_scan_idle      (ctrl_scan_idle),
+      .scan_ctrl_due       (gold_out.due),
+      .scan_ctrl_busy      (gold_out.busy),
       .scan_ctrl_aged_valid(gold_out.aged_valid),
       .scan_ctrl_aged_loc  (gold_out.aged_loc),
       .ctrl_scan_aged_ready(ctrl_scan_aged_ready),
@@ -79,6 +83,8 @@ module kc_upd_scan_miter
       .scan_host_cursor    (gate_out.cursor),
       .scan_host_passes    (gate_out.passes),
       .ctrl_scan_idle      (ctrl_scan_idle),
+      .scan_ctrl_due       (gate_out.due),
+      .scan_ctrl_busy      (gate_out.busy),
       .scan_ctrl_aged_valid(gate_out.aged_valid),
       .scan_ctrl_aged_loc  (gate_out.aged_loc),
       .ctrl_scan_aged_ready(ctrl_scan_aged_ready),
