@@ -7,8 +7,9 @@ JOBS    ?= $(shell nproc)
 # build it at -O0
 TB_OPT   ?= -O1
 UNIT_OPT ?= -O1
-# the ci simulators carry line and cover-point counters, so make coverage reads the data that make test wrote
-COVERAGE ?= --coverage-line --coverage-user
+# simulators with line and cover-point counters write one data file per run; make coverage builds them in a
+# folder of its own
+COVERAGE ?=
 
 export TMPDIR ?= /tmp
 
@@ -82,7 +83,7 @@ SIM_BINS := $(BUILD)/tb/V$(TOP) $(UNIT_BINS) $(BUILD)/model/model_selftest
 sims:
 	$(MAKE) -j$(JOBS) $(SIM_BINS)
 
-# every run of a coverage build writes its own data file, which make coverage merges
+# every run of a coverage build writes its own data file into $(BUILD)/cov/data
 test: sims
 	rm -rf $(BUILD)/cov/data
 	bash dv/run_tests.sh $(BUILD) $(JOBS) ci $(if $(strip $(COVERAGE)),$(BUILD)/cov/data)

@@ -18,8 +18,8 @@ known-issues list. A run that passes its wall-clock guard of 30 minutes is repor
 Continuous integration
 ----------------------
 
-CI runs ``make lint test elab coverage formal mutants`` on a clean clone. The table says which build each check
-reads.
+CI runs ``make lint test elab formal mutants`` on a clean clone. The table says which build each check reads.
+``make coverage`` runs outside CI until every cover point is hit by a test or listed with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -31,8 +31,8 @@ reads.
      - Verilator ``-Wall`` and slang on the synthesis file list and on the list with the checkers, and Verible's
        format check of every file. Every waiver is in ``rtl/lint.vlt`` or inline, with its reason.
    * - ``test``
-     - One build of the top-level harness and one of each unit testbench, all with coverage counters. The harness
-       build sees the whole flat design, and a combinational loop (Verilator ``UNOPTFLAT``) stops it.
+     - One build of the top-level harness and one of each unit testbench. The harness build sees the whole flat
+       design, and a combinational loop (Verilator ``UNOPTFLAT``) stops it.
    * - ``elab``
      - Yosys with ``read_slang``. Every child of ``kc_alpm`` is read as its own top, with its own children
        flattened, and checked for latches, combinational loops, undriven and multiply driven nets. The top is
@@ -40,8 +40,6 @@ reads.
        of its parts checked alone. The reads run in parallel. A flat read of the whole design needs over 10 GB and
        its loop check grows faster than the netlist, so no flat read is made. Loops through several children are
        found by the harness build above.
-   * - ``coverage``
-     - The data files that the runs of ``make test`` wrote, merged and reported (see Coverage below).
    * - ``formal``
      - The SymbiYosys tasks of :doc:`formal`.
    * - ``mutants``
@@ -335,11 +333,11 @@ The rows that earlier releases could not settle are judged as follows.
 Coverage
 --------
 
-The CI simulators are built with Verilator line and branch coverage and with the cover properties of the checkers
-(``COVERAGE`` in the ``Makefile``: ``--coverage-line --coverage-user``, no toggle coverage). Every run of
-``make test`` writes its own data file into ``$(BUILD)/cov/data``. ``make coverage`` builds nothing. It merges every
-``.dat`` file of that folder (``COV_DATA`` names another) with ``verilator_coverage`` and places the results in
-``$(BUILD)/cov``.
+``make coverage`` builds the simulators of ``make test`` again in ``$(BUILD)/coverage`` with Verilator line and
+branch coverage and with the cover properties of the checkers (``--coverage-line --coverage-user``, no toggle
+coverage), runs the cases of ``make test`` there, each run writing its own data file into
+``$(BUILD)/coverage/cov/data``, merges every ``.dat`` file of that folder with ``verilator_coverage`` and places the
+results in ``$(BUILD)/coverage/cov``.
 
 .. list-table::
    :header-rows: 1

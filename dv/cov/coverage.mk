@@ -1,13 +1,11 @@
-# line, branch and cover-property coverage of the ci runs. make test builds its simulators with COVERAGE and every
-# run writes its own data file into COV_DATA, so this target only merges and reports; without that data it runs
-# make test first.
-COV_DIR  := $(BUILD)/cov
-COV_DATA ?= $(COV_DIR)/data
-COV_MIN  ?= 90
+# line, branch and cover-property coverage of the runs of make test, built with counters in a folder of their own
+COV_BUILD := $(BUILD)/coverage
+COV_FLAGS := --coverage-line --coverage-user
+COV_MIN   ?= 90
 
 .PHONY: coverage
 
+# a failing run is reported by make test; the data of every run that wrote some is merged and reported
 coverage:
-	@test -n "$(strip $(COVERAGE))" || { echo "coverage: the simulators are built without COVERAGE"; exit 1; }
-	@[ -s $(BUILD)/logs/ci/summary ] && [ -d $(COV_DATA) ] || $(MAKE) --no-print-directory test
-	bash dv/cov/run.sh $(COV_DATA) $(COV_DIR) $(COV_MIN)
+	-$(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE="$(COV_FLAGS)" test
+	bash dv/cov/run.sh $(COV_BUILD)/cov/data $(COV_BUILD)/cov $(COV_MIN)

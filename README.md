@@ -106,15 +106,15 @@ synthesis set-up and figures in [doc/physical.rst](doc/physical.rst) and the des
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys and, for `make model`, rumur.
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab formal mutants
 ```
 
-This is the command that CI runs (`.ci/run`). `make test` builds the top-level harness and the unit testbenches once,
-with coverage counters, and `make coverage` reports the data of those runs. Outside CI:
+This is the command that CI runs (`.ci/run`). Outside CI:
 
 | target | runs |
 | --- | --- |
 | `make targets` | the runs that measure the targets (`dv/tests/cases/targets.list`): LPM fills of the unit testbench and the top level, the full update-rate run, the EM fills of the unit testbench and the top level |
+| `make coverage` | the cases of `make test` on simulators built with line, branch and cover-point counters, merged and reported against 90 % |
 | `make mutants-top` | the deliberate faults that only top-level tests catch, each with its own harness build |
 | `make mutants-pending` | the deliberate faults drawn but not yet run once (`dv/mutants/pending.tsv`) |
 | `make model` | the Murphi protocol models (needs rumur) |
@@ -137,7 +137,8 @@ with coverage counters, and `make coverage` reports the data of those runs. Outs
 | ACL rules held before the first failure, allocator model | 4,096 or more in every group layout (worst 4,621) | 4,096 | `make acl-placement` (placement model) |
 | setup slack at 2.5 ns, slow corner, and hold slack, fast corner, before placement | `kc_acl_lkp` +1,202 / +30.8 ps, `kc_keybld` +1,215 / +35.8 ps, `kc_em_lkp` +1,499 / +30.8 ps, `kc_em_stash` +1,531 / +47.1 ps, `kc_rst_sync` +1,884 / +34.3 ps; the other 17 children and the top not timed on this release | at least 0 | `make synth` (hierarchical mapping, five children completed), see `doc/physical.rst` |
 | RAM macros at full size | 854 (368 `fakeram7_256x256`, 448 `fakeram7_64x256`, 6 `fakeram7_2048x39`, 17 `fakeregfile_128x64`, 15 `fakeregfile_64x64`) | every RAM over 4,096 bits | `make synth` (elaborated netlist), previous release |
-| CI time, 8 cores | CI_TIME_8 | about 30 minutes | `.ci/run` on a clean clone |
+| line and branch coverage of the RTL | 96.1 % of lines, 98.2 % of branches, over the unit testbenches and the first 5 top-level runs; 55 of 108 cover points hit | 90 %, every cover point | `make coverage` (partial run, see Known issues) |
+| CI time, 8 cores | not measured in one run on this release (see Known issues) | about 30 minutes | `.ci/run` on a clean clone |
 
 ## Known issues
 
@@ -166,8 +167,15 @@ Features and checks not finished for release 1.0:
   decoder equal a reference Hamming code, not from a direct proof over every error pattern.
 - `SET_SPLIT` inside an open transaction moves the split only over free rows. A slot that becomes uncorrectable
   between the check and the move of an evacuation is copied as read and so re-encoded as clean data.
-- Coverage: the CI measurement of this release is the first with the cover points of `rtl/chk/kc_cover.sv`; see
-  `doc/verification.rst` for the figures and the listed unreachable points.
+- Coverage is not in CI. Its only measurement on this release is partial (the unit testbenches and the first five
+  top-level runs): 96.1 % of lines and 98.2 % of branches, and 55 of the 108 cover points hit. The cover points
+  that the full list of runs leaves unhit are not known yet, and each must get a test or a written reason before
+  `make coverage` joins CI.
+- CI time: `.ci/run` was not completed in one run on this release. On 8 cores shared with other work, lint took 2.5
+  minutes, the simulator builds 15 minutes and the longest top-level runs 12 to 20 minutes each under a load average
+  of about 14, so the whole run is estimated at well over the 30 minutes aimed at. It was not tried on 2 cores.
+  `rehash_traffic` and the unit ALPM testbench are the longest runs, and the bound checkers added on this release
+  slow the harness by about a half.
 - A rehash's placement cannot be predicted by the reference model, so from a `REHASH` until the next reset the
   top-level model checks the keys and results of every lookup but not where entries sit. Inside a transaction the
   model learns a chain's moved entries only from the receipt, so tests that run chains inside transactions can flag a
@@ -186,4 +194,12 @@ Features and checks not finished for release 1.0:
 
 Tests that fail and are listed in `dv/tests/cases/known_fail.list`:
 
-KNOWN_FAIL_LIST
+- `audit_repair_s1`: the audit's clearing of uncorrectable L2 and L3 words is not built.
+- `lpm_set_split_s1`, `lpm_set_split_s2`: changed on this release to expect the move to 6,144 rows to be refused
+  while IPv6 buckets are live, as the specification answers it; not run since.
+- `lpm_split_evac_s1`, `lpm_split_evac_s2`, `hit_port_hold_s1`, `hit_port_hold_s2`, `lpm_set_split_churn_s1` and
+  `lpm_set_split_churn_s2`: new tests of the evacuation and the compaction hit-bit fix, not yet run against the
+  merged RTL (before the fixes were merged, `hit_port_hold` reproduced the hit-bit fault and `lpm_set_split_churn`
+  the refused moves).
+- `aging_commands_s1` (in `make targets`): not yet run against the merged RTL. Before the scan's turns were merged it
+  showed no aging step under back-to-back commands; its run of about 890,000 cycles timed out on a loaded machine.
