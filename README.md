@@ -161,7 +161,9 @@ Features and checks not finished for release 1.0:
   been run once, so they wait in `dv/mutants/pending.tsv` outside CI (`make mutants-pending`, `make mutants-top`).
   The top-level rows M01 to M03, M08 to M11, M13, M20 to M22 and M31 were last run in full on an earlier release.
   M11, M18 and M38 survive their tests and are proved equivalent by the scripts in `dv/mutants/equiv`; M19 and M41
-  are waived in `dv/mutants/waivers.tsv`.
+  are waived in `dv/mutants/waivers.tsv`. M37 survives since the aging scan takes turns (an offer is now dropped only
+  when its turn expires during the step's read, which no unit case reaches) and is listed in
+  `dv/mutants/known_survivors.tsv` until a test reaches that case.
 - The formal proofs do not cover the L1 longest-pivot select or the ACL overflow winner tree, which are checked
   against a linear scan in simulation only. SECDED correction and detection follow from a proof that the encoder and
   decoder equal a reference Hamming code, not from a direct proof over every error pattern.
