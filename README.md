@@ -183,7 +183,7 @@ Features and checks not finished for release 1.0:
   model learns a chain's moved entries only from the receipt, so tests that run chains inside transactions can flag a
   lookup that finds a moved entry in its stash copy. Hit and age bits moved by cuckoo chains are checked exactly only
   in the unit testbench `dv/unit/hitmem`, and those of a compaction whose row write is held past the lookup latency
-  in `dv/unit/upd_em` and `hit_port_hold`.
+  in `dv/unit/upd_em` and `hit_port_hold` (both seeds pass on the merged RTL).
 - The aging bound's terms for the longest command and for removals cannot be measured exactly at the ports, so the
   top-level aging tests check a looser bound than the specification's.
 - Rule IDs are unique only among rules with the same match. Two ACL rules with different matches and one rule ID can
@@ -197,11 +197,12 @@ Features and checks not finished for release 1.0:
 Tests that fail and are listed in `dv/tests/cases/known_fail.list`:
 
 - `audit_repair_s1`: the audit's clearing of uncorrectable L2 and L3 words is not built.
+- `lpm_split_evac_s1`, `lpm_split_evac_s2`: the new evacuation test asks for at least four `SET_SPLIT` moves that
+  move live buckets, and on seed 1 only three of its moves found a live bucket in the way. The expectation depends on
+  placement and has not been reworked.
+- `lpm_set_split_churn_s2` (in `make targets`): not yet run against the merged RTL. Seed 1 passes.
 - `lpm_set_split_s1`, `lpm_set_split_s2`: changed on this release to expect the move to 6,144 rows to be refused
-  while IPv6 buckets are live, as the specification answers it; not run since.
-- `lpm_split_evac_s1`, `lpm_split_evac_s2`, `hit_port_hold_s1`, `hit_port_hold_s2`, `lpm_set_split_churn_s1` and
-  `lpm_set_split_churn_s2`: new tests of the evacuation and the compaction hit-bit fix, not yet run against the
-  merged RTL (before the fixes were merged, `hit_port_hold` reproduced the hit-bit fault and `lpm_set_split_churn`
-  the refused moves).
+  while IPv6 buckets are live, as the specification answers it. Seed 1 passes on the merged RTL; they stay listed
+  until seed 2 has run.
 - `aging_commands_s1` (in `make targets`): not yet run against the merged RTL. Before the scan's turns were merged it
   showed no aging step under back-to-back commands; its run of about 890,000 cycles timed out on a loaded machine.
