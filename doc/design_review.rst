@@ -176,7 +176,9 @@ fails, says so, and the README's known-issues list carries it.
        commit of the move's own. The old buckets are freed at settle, and only then does the split move.
        ``TABLE_FULL`` with every table unchanged when the other rows cannot take the buckets. Inside an open
        transaction the split still moves only over free rows.
-     - ``lpm_set_split``, ``lpm_split_evac``, ``lpm_set_split_churn``, ``dv/unit/upd_lpm`` (``case_evac``).
+     - ``lpm_set_split`` (both seeds), ``lpm_set_split_churn`` (seed 1), ``dv/unit/upd_lpm`` (``case_evac``, 9
+       evacuations moving 41 buckets under lookups). ``lpm_split_evac`` fails and is listed, because it asks for
+       more evacuating moves than its route set gives.
    * - CR-5
      - No full-design timing exists. Flat synthesis ran out of memory, the per-child run did not finish, and the ACL
        lookup stayed in logic mapping for over an hour.
@@ -198,7 +200,7 @@ fails, says so, and the README's known-issues list carries it.
      - high
      - The move is handed over when the row write is reported done, and a checker asserts it.
      - ``dv/unit/upd_em``, ``hit_port_hold`` (a lookup stream on the compacted row's sub-bank holds the port past 22
-       cycles).
+       cycles; it failed on the old RTL and passes on both seeds).
    * - CR-8
      - The aging scan takes no step while a rehash runs or while commands arrive back to back.
      - medium

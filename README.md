@@ -201,8 +201,5 @@ Tests that fail and are listed in `dv/tests/cases/known_fail.list`:
   move live buckets, and on seed 1 only three of its moves found a live bucket in the way. The expectation depends on
   placement and has not been reworked.
 - `lpm_set_split_churn_s2` (in `make targets`): not yet run against the merged RTL. Seed 1 passes.
-- `lpm_set_split_s1`, `lpm_set_split_s2`: changed on this release to expect the move to 6,144 rows to be refused
-  while IPv6 buckets are live, as the specification answers it. Seed 1 passes on the merged RTL; they stay listed
-  until seed 2 has run.
 - `aging_commands_s1` (in `make targets`): not yet run against the merged RTL. Before the scan's turns were merged it
   showed no aging step under back-to-back commands; its run of about 890,000 cycles timed out on a loaded machine.
