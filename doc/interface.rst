@@ -27,8 +27,9 @@ While the internal reset is asserted:
 ``pv_ready`` rises no later than four cycles after ``rst_n`` rises. Parse vectors presented while ``pv_ready`` is low
 are ignored and produce no result. From the cycle in which ``pv_ready`` is high, every parse vector is accepted.
 
-A reset clears every table, counter, register and queue. After the internal reset releases, an init sweep writes every
-table row to the empty state. It lasts exactly 3,072 cycles, after which ``STATUS.init_done`` is set. During the sweep:
+A reset clears every table, counter, register and queue, except the EM hit and age bits of bucket slots (see
+`Hit and age bits`_). After the internal reset releases, an init sweep writes every table row to the empty state. It
+lasts exactly 3,072 cycles, after which ``STATUS.init_done`` is set. During the sweep:
 
 * Parse vectors are accepted. Each one returns a result after the normal latency with ``init_miss`` set, every hit
   flag clear and no error flag.
@@ -36,7 +37,8 @@ table row to the empty state. It lasts exactly 3,072 cycles, after which ``STATU
 * AXI4-Lite reads of ``ID``, ``VERSION`` and ``STATUS`` are accepted and answered. Every other AXI4-Lite read and every
   AXI4-Lite write waits, with its ready low, until the sweep ends.
 
-A parse vector accepted after the sweep has ended never returns ``init_miss``.
+A parse vector accepted on the 3,075th rising edge of ``clk`` after ``rst_n`` rises, or later, never returns
+``init_miss``, and one accepted on an earlier edge always does.
 
 Ports
 -----
@@ -2322,7 +2324,9 @@ Hit and age bits
 
 Every EM slot and stash entry has a hit bit and a two-bit age, and every ACL slot and overflow entry has a hit bit.
 The EM bits are kept in a 1r1w RAM of 8,192 rows of 12 bits (one row per bank row) and in flops for the 64 stash
-entries. The ACL bits are flops, 8,192 for the banks and 256 for the overflow.
+entries. The ACL bits are flops, 8,192 for the banks and 256 for the overflow. Neither the reset nor the init sweep
+writes the RAM, so the bits of a bucket slot are defined only from the first placement in that slot. The stash and
+ACL bits read zero after reset.
 
 EM bits
 ^^^^^^^
