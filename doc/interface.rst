@@ -1819,7 +1819,8 @@ Registers
 The AXI4-Lite slave has one 16-bit byte address space of 32-bit registers. Accesses must be aligned, ``wstrb`` is
 ignored (every write writes the whole register), and ``awprot`` and ``arprot`` are ignored. Reads and writes of
 unmapped addresses return ``SLVERR`` and change nothing. Writes to read-only registers return ``OKAY`` and change
-nothing. The slave handles one read and one write at a time, and accepts ``AW`` and ``W`` in either order.
+nothing, and reads of write-only registers return 0 with ``OKAY``. The slave handles one read and one write at a
+time, and accepts ``AW`` and ``W`` in either order.
 
 .. list-table::
    :header-rows: 1
@@ -1878,7 +1879,7 @@ nothing. The slave handles one read and one write at a time, and accepts ``AW`` 
    * - 0x0028
      - ``CUCKOO_BOUND``
      - RW
-     - Bits 6:0, the cuckoo chain bound, reset 64. A value above 64 is stored as 64.
+     - Bits 6:0, the cuckoo chain bound, reset 64. A written 32-bit value above 64 is stored as 64.
    * - 0x0030
      - ``ERR_LOG_INFO``
      - RO
@@ -1902,7 +1903,7 @@ nothing. The slave handles one read and one write at a time, and accepts ``AW`` 
    * - 0x0050
      - ``WIN_CTRL``
      - WO
-     - Bits 31:30 operation (1 write profile row, 2 write range checker), bits 5:0 index. Reads return 0.
+     - Bits 31:30 operation (1 write profile row, 2 write range checker), bits 5:0 index.
    * - 0x0058
      - ``AGING_CTRL``
      - RW
@@ -2099,7 +2100,8 @@ whatever the write puts in that slot, changed or not. Arm clears itself when the
      - 390
 
 A bit position beyond the codeword flips nothing, and two equal positions cancel. A slot number beyond the row flips
-nothing, but the write still takes the arm. Other table numbers arm nothing that a write takes.
+nothing, but the write still takes the arm. Other table numbers arm nothing that a write takes, and arm then stays
+set until ``ERR_INJ_CTRL`` is written again.
 
 Audit
 ~~~~~

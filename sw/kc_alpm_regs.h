@@ -63,7 +63,7 @@
 
 /* EPOCH and EM_COUNT */
 #define KC_EPOCH_MASK             0x0000FFFFu
-#define KC_EM_COUNT_MASK          0x0001FFFFu
+#define KC_EM_COUNT_MASK          0x0000FFFFu
 
 /* IRQ_STATUS and IRQ_MASK */
 #define KC_IRQ_ECC_CORR_SHIFT     0
