@@ -493,7 +493,8 @@ The ACL answer is ready in stage 19 and joins the other answers in the resolver.
    * - 10
      - Slot compares, first slot pair pick.
    * - 11 to 14
-     - Best of the two rows of each lane, 16 lanes, then against the overflow winner.
+     - Best of the two rows of each lane, 16 lanes with banks 2\ *l* and 2\ *l* + 1 in lane *l*, then against the
+       overflow winner.
    * - 15 to 19
      - Delay to the result register.
 
@@ -607,7 +608,7 @@ the answers of the three tables.
      - Rule ID of the winning rule, zero on a miss.
    * - ``range_hits``
      - 15:0
-     - Range-checker bits of this lookup.
+     - Range-checker bits of this lookup, computed for every lookup whatever ``acl_enable``.
 
 ``*_valid`` follows the profile's enable bit, also for a vector with ``init_miss``. ``*_hit``, ``*_err`` and the
 result fields of a table are zero when the profile does not enable its lookup and when ``init_miss`` is set, and the
@@ -2393,11 +2394,11 @@ is in bits 2:0. The read does not change the bits.
 ACL bits
 ^^^^^^^^
 
-Every ACL lookup sets the hit bit of the winner of each bank lane (the best visible matching slot of the lane's two
-banks, by the rank used for the result) and of the overflow winner. The bit of a lane winner that loses the final
-merge is set as well, so a set bit means that the rule matched and was the best in its lane, not that it decided
-the result. The final winner's bit is always among those set. A lookup that hits nothing, or whose matching slot is
-uncorrectable, sets no bit for that slot. A bit set by a lookup is visible to a window read started after the
+Every ACL lookup sets the hit bit of the winner of each bank lane (the best visible matching slot of banks 2\ *l* and
+2\ *l* + 1 for lane *l*, by the rank used for the result) and of the overflow winner. The bit of a lane winner that
+loses the final merge is set as well, so a set bit means that the rule matched and was the best in its lane, not that
+it decided the result. The final winner's bit is always among those set. A lookup that hits nothing, or whose matching
+slot is uncorrectable, sets no bit for that slot. A bit set by a lookup is visible to a window read started after the
 lookup's result has left the block.
 
 When the update engine places a rule (an insert of a new rule, or a change of priority or action that writes a new
