@@ -1606,7 +1606,7 @@ opcode. Only an ``AGED`` receipt with code ``OK`` has key beats.
 
 The block offers the header only when the receipt queue has room for every beat of the receipt. The beats then
 follow one another in order, and no other receipt or notice is placed between them. A receipt is counted once, in
-``RECEIPTS`` by the code of its header, when its last beat is taken.
+``RECEIPTS`` by the code of its header, when its last beat enters the receipt queue.
 
 Receipts leave in the order in which the block finished the work they report. A notice (``REHASH`` or ``AGED``)
 leaves before the receipt of every command that starts after it. Because an aged entry is removed only while the
@@ -1640,7 +1640,8 @@ applies completely or changes nothing, and gets its own receipt with its own cod
 transaction is open, so every receipt of the transaction up to its ``COMMIT`` carries the committed epoch.
 
 A transaction is changed when one of its commands wrote to a table, even if a later command of the same transaction
-undid the write. Commands that fail, and an ``EM_INSERT`` that repeats an entry exactly, write nothing.
+undid the write. Commands that fail, an ``EM_INSERT`` that repeats an entry exactly, ``ACL_GROUP`` and a
+``SET_SPLIT`` that moves the split at once write to no table.
 
 Commit
 ~~~~~~

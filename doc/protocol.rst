@@ -183,8 +183,11 @@ open were decided here.
   move has landed. In a transaction of one command the commit drain serves for
   it. Inside a larger transaction the engine drains before it sends the
   receipt of the command.
-* A transaction is changed, and its commit raises the epoch, when any of its
-  commands returned ok, even if the net effect is nil.
+* A transaction is changed, and its commit raises the epoch, when one of its
+  commands wrote to a table, even if the net effect is nil. A transaction
+  whose commands wrote to no table (exact repeats, ``ACL_GROUP``, a
+  ``SET_SPLIT`` that moves the split at once) commits with the epoch
+  unchanged.
 
 Counterexamples
 ---------------
