@@ -2231,6 +2231,12 @@ bit and ECC bits are never part of it.
      - 377
      - 48
 
+An L2 pivot's ``len`` is its key length (12 plus the length of its address prefix), and its ``key`` is {VRF,
+address} masked to ``len`` bits, with an IPv4 address in key bits 63:32 and zeros below. ``bkt`` is 2 × row + half
+of the pivot's L3 bucket (half 0 for IPv6). ``bkt`` is 0 while ``bkt_valid`` is clear, and ``def_nexthop`` is 0
+while ``def_valid`` is clear. An L3 route's ``len`` is its prefix length, and ``addr`` is its address masked to that
+length. An IPv6 route holds address bits 63:32 in half 0 and bits 31:0 in half 1.
+
 Every slot counts on its own. A 144-bit EM entry contributes its two slots, told apart by ``upper``, and an IPv6
 route contributes slot *s* of both L3 halves. The digest does not depend on where a slot lies, so moving an entry to
 another slot leaves the sum unchanged.
@@ -2279,9 +2285,12 @@ Duration
 
 The audit reads one bank row per cycle for the EM, VRF and ACL tables and one bank row every four cycles for L2 and
 L3, in row order with all banks of a row before the next row. A scrubbed row costs no extra cycles unless the bank's
-port is still busy with its write when the next row of that bank is due. A full-table audit therefore takes at
-least 8,192 cycles for EM, 5,120 for L2, 49,152 for L3, 4,096 for VRF and 2,048 for ACL, plus a few cycles to drain.
-A lookup stream that reads other rows of the same sub-bank can delay it, as for every maintenance access.
+port is still busy with its write when the next row of that bank is due. A full-table audit therefore reads for at
+least 8,192 cycles for EM, 5,120 for L2, 49,152 for L3, 4,096 for VRF and 2,048 for ACL. On an idle block with
+``m_axis_rcpt_tready`` high, an audit that writes no row takes its read cycles plus 17 to drain, counted from the
+rising edge of ``clk`` that accepts the command's last beat to the one that transfers the receipt's last beat (8,209
+cycles for a full EM audit). A lookup stream that reads other rows of the same sub-bank can delay it, as for every
+maintenance access.
 
 Clearing LPM words
 ^^^^^^^^^^^^^^^^^^
