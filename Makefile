@@ -23,25 +23,41 @@ RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
 all: lint test elab
 
-# lint: both shipped builds, synthesis and simulation with checkers
+# lint: both shipped builds, synthesis and simulation with checkers, each check in parallel
+LINT_CHECKS := lint-vlt lint-vlt-chk lint-slang lint-slang-chk lint-format
+.PHONY: $(LINT_CHECKS)
+
 lint:
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) rtl/lint.vlt --top-module $(TOP)
-	$(VERILATOR) --lint-only -Wall --assert -f $(RTL_F) -f $(CHK_F) rtl/lint.vlt --top-module $(TOP)
-	slang --top $(TOP) -f $(RTL_F)
-	slang --top $(TOP) -f $(RTL_F) -f $(CHK_F)
-	for f in $$(cat $(RTL_F) $(CHK_F)); do verible-verilog-format --verify $$f || exit 1; done
+	@$(MAKE) --no-print-directory -j$(JOBS) $(LINT_CHECKS)
 	@echo "lint: clean"
 
+lint-vlt:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) rtl/lint.vlt --top-module $(TOP)
+
+lint-vlt-chk:
+	$(VERILATOR) --lint-only -Wall --assert -f $(RTL_F) -f $(CHK_F) rtl/lint.vlt --top-module $(TOP)
+
+lint-slang:
+	slang --top $(TOP) -f $(RTL_F)
+
+lint-slang-chk:
+	slang --top $(TOP) -f $(RTL_F) -f $(CHK_F)
+
+# verible takes one file per call when it only checks
+lint-format:
+	@cat $(RTL_F) $(CHK_F) | xargs -P $(JOBS) -n 1 verible-verilog-format --verify
+
 # top-level harness; its scheduler sees the whole flat design, so a combinational loop through several children
-# stops the build (make elab checks one child at a time)
+# stops the build (make elab checks one child at a time). The front end holds over 3 GB, so it exits before the
+# C++ is compiled, and the compile joins this make's jobserver.
 $(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(COVERAGE) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) $(COVERAGE) --cc --exe -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Werror-UNOPTFLAT --top-module $(TOP) -Mdir $(BUILD)/tb -o V$(TOP) \
 	  -f $(RTL_F) -f $(CHK_F) \
 	  -CFLAGS "-std=c++17 -DVL_USER_FATAL -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
-	  -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  $(addprefix $(CURDIR)/,$(TB_SRC))
+	$(MAKE) -C $(BUILD)/tb -f V$(TOP).mk OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1 V$(TOP)
 
 # unit testbenches; a coverage build gets a main that also writes the data when the testbench calls exit
 UNIT_BASE := --timing --assert -j $(JOBS) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
