@@ -94,16 +94,27 @@ standard cell libraries.
    * - Input drive, output load
      - ``BUFx2_ASAP7_75t_R``, 3.898 fF
      - The flow's own values for ABC.
-   * - ``rst_n``
+   * - ``rst_n`` of ``kc_alpm`` and ``kc_rst_sync``
      - false path
      - Asynchronous to ``clk``, it enters only the reset synchronizer.
-   * - Asynchronous clear pins
+   * - ``rst_n`` of every other block
+     - io budget
+     - The synchronized reset, driven by ``kc_rst_sync`` in the parent.
+   * - Asynchronous clear pins, before layout
      - false path
-     - The synchronized reset is one unbuffered net before placement. Its recovery and removal checks belong to the
-       layout run, after the reset tree is buffered.
+     - The synchronized reset is one unbuffered net until placement.
 
 Every input and output port carries both delays, ``rst_n`` included. The clock period is never relaxed to meet
 timing. A failing path is fixed in the RTL.
+
+The two exceptions that hold only before layout are set when the environment variable ``KC_PRE_LAYOUT`` exists.
+``syn/sta.tcl``, the timing of ``make synth`` and ``make synth-unit``, sets it, so the figures of the synthesized
+netlists below contain no recovery or removal check. The layout flow does not set it. Every layout step therefore
+times the asynchronous clear pins, and the final report of a layout run checks the recovery of the synchronized
+reset at the slow corner and its removal at the fast corner, after the reset tree has been built. In a block laid
+out alone the synchronized reset arrives on ``rst_n`` with the io budget of the other inputs. The release of reset
+must meet both checks at 400 MHz, because ``pv_ready`` rises on the first edge after the release and the first
+stage of the key builder must be out of reset by the next edge.
 
 Synthesis and timing run
 ------------------------

@@ -21,8 +21,19 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
 # reset
-# rst_n is asynchronous to clk and only enters the reset synchronizer. The synchronized reset
-# reaches every asynchronous clear as one unbuffered net until placement, so its recovery and
-# removal checks are left to the layout run, after the reset tree is buffered.
-set_false_path -from [get_ports rst_n]
-set_false_path -to [all_registers -async_pins]
+# rst_n is asynchronous to clk where it enters the reset synchronizer, at the top and in the
+# synchronizer alone. Every other block receives the synchronized reset on rst_n, timed against
+# the io budget.
+set reset_async [expr {[current_design] in {kc_alpm kc_rst_sync}}]
+
+# The synchronized reset reaches every asynchronous clear as one unbuffered net until placement,
+# so the timing of the synthesized netlist (syn/sta.tcl sets KC_PRE_LAYOUT) leaves out its recovery
+# and removal. The layout flow does not set the variable and times the reset tree it builds.
+set pre_layout [info exists ::env(KC_PRE_LAYOUT)]
+
+if {$reset_async || $pre_layout} {
+  set_false_path -from [get_ports rst_n]
+}
+if {$pre_layout} {
+  set_false_path -to [all_registers -async_pins]
+}

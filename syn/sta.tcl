@@ -12,6 +12,9 @@ if { [info exists ::env(KC_TOP)] } {
   set top $::env(KC_TOP)
 }
 link_design $top
+
+# the netlist has no reset tree yet, see the reset exception in the sdc
+set ::env(KC_PRE_LAYOUT) 1
 read_sdc $::env(KC_SDC)
 
 set check $::env(KC_CHECK)
