@@ -34,12 +34,14 @@ CI runs ``make lint test elab formal mutants`` on a clean clone. The table says 
      - One build of the top-level harness and one of each unit testbench. The harness build sees the whole flat
        design, and a combinational loop (Verilator ``UNOPTFLAT``) stops it.
    * - ``elab``
-     - Yosys with ``read_slang``. Every child of ``kc_alpm`` is read as its own top, with its own children
-       flattened, and checked for latches, combinational loops, undriven and multiply driven nets. The top is
-       checked with its children as black boxes, and ``kc_upd_lpm`` the same way one level further down, with each
-       of its parts checked alone. The reads run in parallel. A flat read of the whole design needs over 10 GB and
-       its loop check grows faster than the netlist, so no flat read is made. Loops through several children are
-       found by the harness build above.
+     - Yosys with ``read_slang``. Every child of ``kc_alpm`` is read as its own top. The front end elaborates it
+       as one flat module, because ``read_slang`` inlines every submodule unless it is given ``--keep-hierarchy``.
+       After ``proc``, ``check -assert`` fails on a combinational loop, an undriven net or a multiply driven net,
+       and ``select -assert-none`` fails on any latch cell (``$dlatch``, ``$adlatch``, ``$dlatchsr``). The top is
+       checked the same way with its children as black boxes, and ``kc_upd_lpm`` one level further down, with each
+       of its parts read flat alone. The reads run in parallel. A flat read of the whole design needs over 10 GB
+       and its loop check grows faster than the netlist, so no flat read is made. Loops through several children
+       are found by the harness build above.
    * - ``formal``
      - The SymbiYosys tasks of :doc:`formal`.
    * - ``mutants``

@@ -7,14 +7,15 @@ ELAB_DEEP := kc_upd_lpm
 elab_open := (
 elab_children = $(shell sed -n 's/^  \(kc_[a-z0-9_]*\) u_[a-z0-9_]* $(elab_open)$$/\1/p' $(1) | sort -u)
 ELAB_PARTS := $(call elab_children,rtl/top/$(TOP).sv)
-ELAB_CHECK := proc; opt_clean; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr
+# expanded only in the recipe, where the shell sees \$dlatch inside its double quotes and passes $dlatch on
+ELAB_CHECK = proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr
 
 # a module, given its own children to keep as black boxes; abc can hang where TERM is unset or dumb
 define elab_rule
 $(ELAB_DIR)/$(1).ok: $(RTL_SRC)
 	@mkdir -p $(ELAB_DIR)
 	@TERM=xterm yosys -q -l $(ELAB_DIR)/$(1).log -p "read_slang --top $(1) \
-	  $(addprefix --blackboxed-module ,$(2)) -f $(RTL_F); hierarchy -check -top $(1); $(ELAB_CHECK)" \
+	  $(addprefix --blackboxed-module ,$(2)) -f $(RTL_F); hierarchy -check -top $(1); $$(ELAB_CHECK)" \
 	  >/dev/null 2>&1 || { echo "elab: $(1) failed, see $(ELAB_DIR)/$(1).log"; exit 1; }
 	@touch $$@
 	@echo "elab: $(1) clean$(if $(2), with its children as black boxes)"
