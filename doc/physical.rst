@@ -110,11 +110,11 @@ timing. A failing path is fixed in the RTL.
 The two exceptions that hold only before layout are set when the environment variable ``KC_PRE_LAYOUT`` exists.
 ``syn/sta.tcl``, the timing of ``make synth`` and ``make synth-unit``, sets it, so the figures of the synthesized
 netlists below contain no recovery or removal check. The layout flow does not set it. Every layout step therefore
-times the asynchronous clear pins, and the final report of a layout run checks the recovery of the synchronized
-reset at the slow corner and its removal at the fast corner, after the reset tree has been built. In a block laid
-out alone the synchronized reset arrives on ``rst_n`` with the io budget of the other inputs. The release of reset
-must meet both checks at 400 MHz, because ``pv_ready`` rises on the first edge after the release and the first
-stage of the key builder must be out of reset by the next edge.
+times the asynchronous clear pins, and the timing of a finished layout, after the reset tree has been built,
+carries the recovery of the synchronized reset among its setup checks and its removal among its hold checks, at
+both corners. In a block laid out alone the synchronized reset arrives on ``rst_n`` with the io budget of the
+other inputs. The release must meet both checks at 400 MHz, because ``pv_ready`` rises on the first edge after the
+release and the first stage of the key builder must be out of reset by the next edge.
 
 Synthesis and timing run
 ------------------------
@@ -201,18 +201,17 @@ The figures below are per netlist before placement, with an ideal clock and with
 at the slow corner and hold at the fast corner. A slack is the worst over every endpoint of the netlist, the
 input and output budget of ``syn/kc_alpm.sdc`` included, and no endpoint fails unless the table says so.
 
-The rows below are every netlist that has been synthesized and timed with the current RTL of its child. The first
-four come from ``make synth`` with flat mapping, a run that was stopped while it mapped ``kc_tmem``. ``kc_acl_lkp``
-comes from ``make synth-unit UNIT=kc_acl_lkp`` with hierarchical mapping. The hold slack of all five is from
-``syn/sta.tcl`` at the fast corner on the same netlists, the check that ``make synth-unit`` runs after setup. Run
-times are wall-clock on a shared machine with a load average of 20 to 45.
+Every row was measured on the RTL of this release with ``syn/config.mk`` as it stands, hierarchical mapping
+included, by ``make synth-unit UNIT=<module>``, the step that ``make synth`` runs for each child. ``kc_acl_lkp``
+was not run again, because none of its sources has changed since ``make synth-unit UNIT=kc_acl_lkp`` measured its
+row with the same set-up. Run times are wall-clock on a shared machine with a load average of 8 to 36, both timing
+checks included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 10 8 7 10 14 12 11
+   :widths: 16 10 8 16 9 15 10 9
 
    * - Netlist
-     - Mapping
      - Cells
      - Flops
      - Macros
@@ -221,43 +220,78 @@ times are wall-clock on a shared machine with a load average of 20 to 45.
      - Hold slack (ps)
      - Run time (s)
    * - ``kc_rst_sync``
-     - flat
      - 5
      - 2
      - 0
      - 1
      - +1,883.9
      - +34.3
-     - 18
+     - 20
    * - ``kc_keybld``
-     - flat
-     - 112,698
-     - 6,130
+     - 107,784
+     - 6,134
      - 15 ``fakeregfile_64x64``
-     - 15,612
-     - +1,214.7
-     - +35.8
-     - 143
+     - 15,455
+     - +1,340.0
+     - +35.5
+     - 3,552
    * - ``kc_em_lkp``
-     - flat
-     - 20,935
-     - 1,680
+     - 21,261
+     - 1,737
      - 0
-     - 2,464
-     - +1,499.3
+     - 2,534
+     - +1,519.8
      - +30.8
-     - 42
-   * - ``kc_em_stash``
-     - flat
-     - 60,777
-     - 12,767
+     - 258
+   * - ``kc_hitmem``
+     - 4,836
+     - 492
+     - 16 ``fakeregfile_128x64``
+     - 4,992
+     - -3,776.5 (768 failing)
+     - +19.6
+     - 40
+   * - ``kc_lpm_lkp``
+     - 38,278
+     - 2,047
      - 0
-     - 9,453
-     - +1,530.5
-     - +47.1
-     - 107
+     - 4,530
+     - +815.4
+     - +30.8
+     - 260
+   * - ``kc_acl_hit``
+     - 52,678
+     - 9,749
+     - 0
+     - 7,937
+     - +1,586.9
+     - +36.7
+     - 399
+   * - ``kc_resolve``
+     - 4,880
+     - 1,471
+     - 0
+     - 829
+     - +1,759.8
+     - +47.7
+     - 25
+   * - ``kc_host_cmd``
+     - 46,164
+     - 8,359
+     - 0
+     - 6,380
+     - +1,437.5
+     - +50.9
+     - 134
+   * - ``kc_host_regs``
+     - 25,352
+     - 4,845
+     - 0
+     - 3,709
+     - +1,191.9
+     - +36.5
+     - 117
    * - ``kc_acl_lkp``
-     - hierarchical
      - 265,298
      - 18,089
      - 0
@@ -266,23 +300,31 @@ times are wall-clock on a shared machine with a load average of 20 to 45.
      - +30.8
      - 5,583
 
-The worst setup path of ``kc_acl_lkp`` runs from the key width bit at the input (``keybld_acl_key_s4[320]``, inside
-its 500 ps budget) through the group key mask and a CRC tree to ``hash_group_crc_s5`` (18 cells, arrival 1,289.5 ps).
-Its worst register-to-register path runs from a lane result to the first merge level (23 cells, +1,466.7 ps). The
-worst setup paths of the other children also start at an input port (``kc_keybld``: ``host_keybld_prof_addr`` to the
-profile RAM bypass register, 11 cells). The worst hold paths are flop-to-flop paths through no logic.
+``kc_hitmem`` fails setup at 768 endpoints, the write-mask pins of its 16 macros. The worst path starts at the
+flop ``hit_wr_addr[1]`` and passes two gates, an inverter and the NOR2 that decodes the word lane, to
+``wmask_in[24]`` of the macro in row 0 (arrival 6,226.5 ps, slack -3,776.5 ps). Nearly all of the delay is the
+NOR2x1 driving 192 pins (960 fF) without a buffer, because ``kc_sram_1r1w`` decodes the lane from the write
+address once and sends the same mask to every macro row. The layout flow buffers such a net, but no layout has
+been run, so the path stands as failing.
 
-``kc_acl_lkp`` took 5,583 s of wall-clock time at about 30% of one core, which is 1,763 s of CPU time (synthesis
-and the setup check), with a peak of 1.3 GB.
+The worst setup path of every other child starts or ends at a port, with the 500 ps budget of the port counted. The
+least slack among them is in ``kc_lpm_lkp``, from the L2 bucket row at the input (``tmem_lpm_l2_lkp_row_s12``) through
+the pivot pick to ``lpm_pivot_cand_s13`` (25 gates, arrival 1,676.1 ps). The worst hold paths pass at most one
+gate after the launching flop. The least hold slack is in ``kc_hitmem``, from ``hit_wr_addr[10]`` through an AND4
+to the write enable of a macro.
 
-The other 17 children (the table memories, ``kc_hitmem``, the ALPM and ACL lookup parts, the resolver, every
-update engine and the host interface) and the top have not been synthesized with the current RTL and set-up, so
-the linked design has no figures yet and paths between children are unchecked. The complete run is
-``make synth``, which writes all rows to ``$(BUILD)/synth/figures.txt``.
+``make synth`` was started on this release and did not complete in the time available, and the remaining children
+were then run one at a time by ``make synth-unit``. Twelve children (``kc_em_stash``, ``kc_tmem``, ``kc_upd_audit``,
+``kc_upd_audit_mux``, ``kc_upd_lpm``, ``kc_upd_acl``, ``kc_lpm_l1``, ``kc_tmem_lpm``, ``kc_acl_ovf``,
+``kc_tmem_acl``, ``kc_upd_ctrl`` and ``kc_upd_scan``) and the top have no figures with the current RTL and set-up,
+so the linked design has no figures and the paths between children are unchecked. ``kc_em_stash`` was measured
+before with flat mapping, which ``syn/config.mk`` no longer uses, and is counted among them. The complete run writes
+all rows to ``$(BUILD)/synth/figures.txt``.
 
 Not run
 -------
 
-Placement, clock tree synthesis, routing and the layout sign-off (``make pnr``) have not been run, so no figure here
-includes wire load, clock skew or hold fixing. The reset recovery and removal checks and the gate-level check of the
-netlist from unknown initial state are also not run.
+Placement, clock tree synthesis, routing and the layout sign-off have not been run, and ``make pnr`` does not exist
+yet, so no figure here includes wire load, clock skew or hold fixing. The recovery and removal of the synchronized
+reset, which only a layout run checks, are therefore not measured. The gate-level check of the netlist from unknown
+initial state is not run either.
