@@ -86,6 +86,7 @@ module kc_sram_1r1w #(
   logic [     LineW-1:0]            line_wmask;
   logic [      Rows-1:0]            row_re;
   logic [      Rows-1:0]            row_we;
+  logic [      Rows-1:0][TileW-1:0] row_wmask;
   logic [      Rows-1:0][TileW-1:0] row_rdata;
 
   // pad bits of the last macro column are never read
@@ -154,6 +155,18 @@ module kc_sram_1r1w #(
     assign tile_rdata = row_rdata[0];
   end
 
+  // row write masks
+  // with several lanes and rows, every row gates its own copy of the lane mask with its write
+  // enable, so that no lane decode drives the mask pins of every row. A mask of all ones stays a
+  // constant.
+  for (genvar r = 0; r < Rows; r++) begin : g_row_mask
+    if (Lanes > 1 && Rows > 1) begin : g_gated
+      assign row_wmask[r] = macro_wmask & {TileW{row_we[r]}};
+    end else begin : g_shared
+      assign row_wmask[r] = macro_wmask;
+    end
+  end
+
   // macro array
   for (genvar r = 0; r < Rows; r++) begin : g_row
     for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -167,7 +180,7 @@ module kc_sram_1r1w #(
             .wen_in   (row_we[r]),
             .waddr_in (macro_waddr),
             .wdata_in (macro_wdata[c*MacroWidth+:MacroWidth]),
-            .wmask_in (macro_wmask[c*MacroWidth+:MacroWidth])
+            .wmask_in (row_wmask[r][c*MacroWidth+:MacroWidth])
         );
       end else if (Shape == 1) begin : g_macro
         fakeregfile_64x64 u_macro (
@@ -179,7 +192,7 @@ module kc_sram_1r1w #(
             .wen_in   (row_we[r]),
             .waddr_in (macro_waddr),
             .wdata_in (macro_wdata[c*MacroWidth+:MacroWidth]),
-            .wmask_in (macro_wmask[c*MacroWidth+:MacroWidth])
+            .wmask_in (row_wmask[r][c*MacroWidth+:MacroWidth])
         );
       end else begin : g_macro
         fakeregfile_128x64 u_macro (
@@ -191,7 +204,7 @@ module kc_sram_1r1w #(
             .wen_in   (row_we[r]),
             .waddr_in (macro_waddr),
             .wdata_in (macro_wdata[c*MacroWidth+:MacroWidth]),
-            .wmask_in (macro_wmask[c*MacroWidth+:MacroWidth])
+            .wmask_in (row_wmask[r][c*MacroWidth+:MacroWidth])
         );
       end
     end
