@@ -19,7 +19,9 @@ macro. A reduced table size therefore picks its own tiling from the same RTL.
 high bits enable one row, and the read row is registered to select the output. The last column's spare bits are
 written as zero and never read. ``kc_sram_1r1w`` does the same on fakeregfile macros and, where a word is at most half
 the macro width, packs several words side by side in one macro row and writes one of them through the macro's bit
-mask. Its write-first bypass for a read and a write of the same address stays in the wrapper for both views.
+mask. Each macro row gets its own copy of that mask, gated by the row's write enable, so that the lane decode
+does not drive the mask pins of every row. The write-first bypass for a read and a write of the same address stays
+in the wrapper for both views.
 
 .. list-table:: Mapping of the exact-match and key-profile arrays
    :header-rows: 1
@@ -202,10 +204,11 @@ at the slow corner and hold at the fast corner. A slack is the worst over every 
 input and output budget of ``syn/kc_alpm.sdc`` included, and no endpoint fails unless the table says so.
 
 Every row was measured on the RTL of this release with ``syn/config.mk`` as it stands, hierarchical mapping
-included, by ``make synth-unit UNIT=<module>``, the step that ``make synth`` runs for each child. ``kc_acl_lkp``
-was not run again, because none of its sources has changed since ``make synth-unit UNIT=kc_acl_lkp`` measured its
-row with the same set-up. Run times are wall-clock on a shared machine with a load average of 8 to 36, both timing
-checks included.
+included, by ``make synth-unit UNIT=<module>``, the step that ``make synth`` runs for each child. ``kc_acl_lkp`` was
+not run again, because none of its sources has changed since ``make synth-unit UNIT=kc_acl_lkp`` measured its row
+with the same set-up. The ``kc_keybld`` netlist was mapped before the row write masks of ``kc_sram_1r1w`` were
+added, which apply only to a RAM with several words in a macro row and leave its profile RAM as it was. Run times
+are wall-clock on a shared machine with a load average of 8 to 36, both timing checks included.
 
 .. list-table::
    :header-rows: 1
@@ -243,14 +246,22 @@ checks included.
      - +1,519.8
      - +30.8
      - 258
+   * - ``kc_em_stash``
+     - 60,777
+     - 12,767
+     - 0
+     - 9,453
+     - +1,530.5
+     - +47.1
+     - 400
    * - ``kc_hitmem``
-     - 4,836
+     - 5,036
      - 492
      - 16 ``fakeregfile_128x64``
-     - 4,992
-     - -3,776.5 (768 failing)
-     - +19.6
-     - 40
+     - 5,012
+     - +680.5
+     - +35.6
+     - 63
    * - ``kc_lpm_lkp``
      - 38,278
      - 2,047
@@ -275,6 +286,14 @@ checks included.
      - +1,759.8
      - +47.7
      - 25
+   * - ``kc_upd_scan``
+     - 635
+     - 116
+     - 0
+     - 92
+     - +1,429.2
+     - +35.2
+     - 43
    * - ``kc_host_cmd``
      - 46,164
      - 8,359
@@ -300,26 +319,20 @@ checks included.
      - +30.8
      - 5,583
 
-``kc_hitmem`` fails setup at 768 endpoints, the write-mask pins of its 16 macros. The worst path starts at the
-flop ``hit_wr_addr[1]`` and passes two gates, an inverter and the NOR2 that decodes the word lane, to
-``wmask_in[24]`` of the macro in row 0 (arrival 6,226.5 ps, slack -3,776.5 ps). Nearly all of the delay is the
-NOR2x1 driving 192 pins (960 fF) without a buffer, because ``kc_sram_1r1w`` decodes the lane from the write
-address once and sends the same mask to every macro row. The layout flow buffers such a net, but no layout has
-been run, so the path stands as failing.
-
-The worst setup path of every other child starts or ends at a port, with the 500 ps budget of the port counted. The
-least slack among them is in ``kc_lpm_lkp``, from the L2 bucket row at the input (``tmem_lpm_l2_lkp_row_s12``) through
-the pivot pick to ``lpm_pivot_cand_s13`` (25 gates, arrival 1,676.1 ps). The worst hold paths pass at most one
-gate after the launching flop. The least hold slack is in ``kc_hitmem``, from ``hit_wr_addr[10]`` through an AND4
-to the write enable of a macro.
+Every netlist in the table meets setup and hold. The worst setup path of every child starts or ends at a port, with
+the 500 ps budget of the port counted. The least setup slack is in ``kc_hitmem``, from the exact-match result at
+the input (``em_res_s13``) through the address logic and the write-first bypass compare of its RAM wrapper to
+``u_sram/bypass_data`` (15 gates, arrival 1,800.1 ps). Next is ``kc_lpm_lkp``, from the L2 bucket row at the input
+(``tmem_lpm_l2_lkp_row_s12``) through the pivot pick to ``lpm_pivot_cand_s13`` (25 gates, arrival 1,676.1 ps). The
+worst hold path of every child passes at most one gate, apart from ``kc_hitmem``, where it runs from
+``hit_wr_write`` through three gates to the write enable of a macro.
 
 ``make synth`` was started on this release and did not complete in the time available, and the remaining children
-were then run one at a time by ``make synth-unit``. Twelve children (``kc_em_stash``, ``kc_tmem``, ``kc_upd_audit``,
+were then run one at a time by ``make synth-unit``. Ten children (``kc_tmem``, ``kc_upd_audit``,
 ``kc_upd_audit_mux``, ``kc_upd_lpm``, ``kc_upd_acl``, ``kc_lpm_l1``, ``kc_tmem_lpm``, ``kc_acl_ovf``,
-``kc_tmem_acl``, ``kc_upd_ctrl`` and ``kc_upd_scan``) and the top have no figures with the current RTL and set-up,
-so the linked design has no figures and the paths between children are unchecked. ``kc_em_stash`` was measured
-before with flat mapping, which ``syn/config.mk`` no longer uses, and is counted among them. The complete run writes
-all rows to ``$(BUILD)/synth/figures.txt``.
+``kc_tmem_acl`` and ``kc_upd_ctrl``) and the top have no figures with the current RTL and set-up, so the linked
+design has no figures and the paths between children are unchecked. The complete run writes all rows to
+``$(BUILD)/synth/figures.txt``.
 
 Not run
 -------
