@@ -19,7 +19,9 @@ macro. A reduced table size therefore picks its own tiling from the same RTL.
 high bits enable one row, and the read row is registered to select the output. The last column's spare bits are
 written as zero and never read. ``kc_sram_1r1w`` does the same on fakeregfile macros and, where a word is at most half
 the macro width, packs several words side by side in one macro row and writes one of them through the macro's bit
-mask. Its write-first bypass for a read and a write of the same address stays in the wrapper for both views.
+mask. Each macro row gets its own copy of that mask, gated by the row's write enable, so that the lane decode
+does not drive the mask pins of every row. The write-first bypass for a read and a write of the same address stays
+in the wrapper for both views.
 
 .. list-table:: Mapping of the exact-match and key-profile arrays
    :header-rows: 1
@@ -94,16 +96,27 @@ standard cell libraries.
    * - Input drive, output load
      - ``BUFx2_ASAP7_75t_R``, 3.898 fF
      - The flow's own values for ABC.
-   * - ``rst_n``
+   * - ``rst_n`` of ``kc_alpm`` and ``kc_rst_sync``
      - false path
      - Asynchronous to ``clk``, it enters only the reset synchronizer.
-   * - Asynchronous clear pins
+   * - ``rst_n`` of every other block
+     - io budget
+     - The synchronized reset, driven by ``kc_rst_sync`` in the parent.
+   * - Asynchronous clear pins, before layout
      - false path
-     - The synchronized reset is one unbuffered net before placement. Its recovery and removal checks belong to the
-       layout run, after the reset tree is buffered.
+     - The synchronized reset is one unbuffered net until placement.
 
 Every input and output port carries both delays, ``rst_n`` included. The clock period is never relaxed to meet
 timing. A failing path is fixed in the RTL.
+
+The two exceptions that hold only before layout are set when the environment variable ``KC_PRE_LAYOUT`` exists.
+``syn/sta.tcl``, the timing of ``make synth`` and ``make synth-unit``, sets it, so the figures of the synthesized
+netlists below contain no recovery or removal check. The layout flow does not set it. Every layout step therefore
+times the asynchronous clear pins, and the timing of a finished layout, after the reset tree has been built,
+carries the recovery of the synchronized reset among its setup checks and its removal among its hold checks, at
+both corners. In a block laid out alone the synchronized reset arrives on ``rst_n`` with the io budget of the
+other inputs. The release must meet both checks at 400 MHz, because ``pv_ready`` rises on the first edge after the
+release and the first stage of the key builder must be out of reset by the next edge.
 
 Synthesis and timing run
 ------------------------
@@ -190,18 +203,18 @@ The figures below are per netlist before placement, with an ideal clock and with
 at the slow corner and hold at the fast corner. A slack is the worst over every endpoint of the netlist, the
 input and output budget of ``syn/kc_alpm.sdc`` included, and no endpoint fails unless the table says so.
 
-The rows below are every netlist that has been synthesized and timed with the current RTL of its child. The first
-four come from ``make synth`` with flat mapping, a run that was stopped while it mapped ``kc_tmem``. ``kc_acl_lkp``
-comes from ``make synth-unit UNIT=kc_acl_lkp`` with hierarchical mapping. The hold slack of all five is from
-``syn/sta.tcl`` at the fast corner on the same netlists, the check that ``make synth-unit`` runs after setup. Run
-times are wall-clock on a shared machine with a load average of 20 to 45.
+Every row was measured on the RTL of this release with ``syn/config.mk`` as it stands, hierarchical mapping
+included, by ``make synth-unit UNIT=<module>``, the step that ``make synth`` runs for each child. ``kc_acl_lkp`` was
+not run again, because none of its sources has changed since ``make synth-unit UNIT=kc_acl_lkp`` measured its row
+with the same set-up. The ``kc_keybld`` netlist was mapped before the row write masks of ``kc_sram_1r1w`` were
+added, which apply only to a RAM with several words in a macro row and leave its profile RAM as it was. Run times
+are wall-clock on a shared machine with a load average of 8 to 36, both timing checks included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 10 8 7 10 14 12 11
+   :widths: 16 10 8 16 9 15 10 9
 
    * - Netlist
-     - Mapping
      - Cells
      - Flops
      - Macros
@@ -210,43 +223,94 @@ times are wall-clock on a shared machine with a load average of 20 to 45.
      - Hold slack (ps)
      - Run time (s)
    * - ``kc_rst_sync``
-     - flat
      - 5
      - 2
      - 0
      - 1
      - +1,883.9
      - +34.3
-     - 18
+     - 20
    * - ``kc_keybld``
-     - flat
-     - 112,698
-     - 6,130
+     - 107,784
+     - 6,134
      - 15 ``fakeregfile_64x64``
-     - 15,612
-     - +1,214.7
-     - +35.8
-     - 143
+     - 15,455
+     - +1,340.0
+     - +35.5
+     - 3,552
    * - ``kc_em_lkp``
-     - flat
-     - 20,935
-     - 1,680
+     - 21,261
+     - 1,737
      - 0
-     - 2,464
-     - +1,499.3
+     - 2,534
+     - +1,519.8
      - +30.8
-     - 42
+     - 258
    * - ``kc_em_stash``
-     - flat
      - 60,777
      - 12,767
      - 0
      - 9,453
      - +1,530.5
      - +47.1
-     - 107
+     - 400
+   * - ``kc_hitmem``
+     - 5,036
+     - 492
+     - 16 ``fakeregfile_128x64``
+     - 5,012
+     - +680.5
+     - +35.6
+     - 63
+   * - ``kc_lpm_lkp``
+     - 38,278
+     - 2,047
+     - 0
+     - 4,530
+     - +815.4
+     - +30.8
+     - 260
+   * - ``kc_acl_hit``
+     - 52,678
+     - 9,749
+     - 0
+     - 7,937
+     - +1,586.9
+     - +36.7
+     - 399
+   * - ``kc_resolve``
+     - 4,880
+     - 1,471
+     - 0
+     - 829
+     - +1,759.8
+     - +47.7
+     - 25
+   * - ``kc_upd_scan``
+     - 635
+     - 116
+     - 0
+     - 92
+     - +1,429.2
+     - +35.2
+     - 43
+   * - ``kc_host_cmd``
+     - 46,164
+     - 8,359
+     - 0
+     - 6,380
+     - +1,437.5
+     - +50.9
+     - 134
+   * - ``kc_host_regs``
+     - 25,352
+     - 4,845
+     - 0
+     - 3,709
+     - +1,191.9
+     - +36.5
+     - 117
    * - ``kc_acl_lkp``
-     - hierarchical
      - 265,298
      - 18,089
      - 0
@@ -255,23 +319,25 @@ times are wall-clock on a shared machine with a load average of 20 to 45.
      - +30.8
      - 5,583
 
-The worst setup path of ``kc_acl_lkp`` runs from the key width bit at the input (``keybld_acl_key_s4[320]``, inside
-its 500 ps budget) through the group key mask and a CRC tree to ``hash_group_crc_s5`` (18 cells, arrival 1,289.5 ps).
-Its worst register-to-register path runs from a lane result to the first merge level (23 cells, +1,466.7 ps). The
-worst setup paths of the other children also start at an input port (``kc_keybld``: ``host_keybld_prof_addr`` to the
-profile RAM bypass register, 11 cells). The worst hold paths are flop-to-flop paths through no logic.
+Every netlist in the table meets setup and hold. The worst setup path of every child starts or ends at a port, with
+the 500 ps budget of the port counted. The least setup slack is in ``kc_hitmem``, from the exact-match result at
+the input (``em_res_s13``) through the address logic and the write-first bypass compare of its RAM wrapper to
+``u_sram/bypass_data`` (15 gates, arrival 1,800.1 ps). Next is ``kc_lpm_lkp``, from the L2 bucket row at the input
+(``tmem_lpm_l2_lkp_row_s12``) through the pivot pick to ``lpm_pivot_cand_s13`` (25 gates, arrival 1,676.1 ps). The
+worst hold path of every child passes at most one gate, apart from ``kc_hitmem``, where it runs from
+``hit_wr_write`` through three gates to the write enable of a macro.
 
-``kc_acl_lkp`` took 5,583 s of wall-clock time at about 30% of one core, which is 1,763 s of CPU time (synthesis
-and the setup check), with a peak of 1.3 GB.
-
-The other 17 children (the table memories, ``kc_hitmem``, the ALPM and ACL lookup parts, the resolver, every
-update engine and the host interface) and the top have not been synthesized with the current RTL and set-up, so
-the linked design has no figures yet and paths between children are unchecked. The complete run is
-``make synth``, which writes all rows to ``$(BUILD)/synth/figures.txt``.
+``make synth`` was started on this release and did not complete in the time available, and the remaining children
+were then run one at a time by ``make synth-unit``. Ten children (``kc_tmem``, ``kc_upd_audit``,
+``kc_upd_audit_mux``, ``kc_upd_lpm``, ``kc_upd_acl``, ``kc_lpm_l1``, ``kc_tmem_lpm``, ``kc_acl_ovf``,
+``kc_tmem_acl`` and ``kc_upd_ctrl``) and the top have no figures with the current RTL and set-up, so the linked
+design has no figures and the paths between children are unchecked. The complete run writes all rows to
+``$(BUILD)/synth/figures.txt``.
 
 Not run
 -------
 
-Placement, clock tree synthesis, routing and the layout sign-off (``make pnr``) have not been run, so no figure here
-includes wire load, clock skew or hold fixing. The reset recovery and removal checks and the gate-level check of the
-netlist from unknown initial state are also not run.
+Placement, clock tree synthesis, routing and the layout sign-off have not been run, and ``make pnr`` does not exist
+yet, so no figure here includes wire load, clock skew or hold fixing. The recovery and removal of the synchronized
+reset, which only a layout run checks, are therefore not measured. The gate-level check of the netlist from unknown
+initial state is not run either.
