@@ -2293,6 +2293,10 @@ transaction of its own:
    that the bucket's pivot covers, and those of the longer L1 entries of the family whose key it covers.
 #. The changes are committed together, which raises the committed epoch by one, and settled.
 
+A bucket that the clearing leaves without a live route is freed and its pivot removed, as by the delete of its last
+route, and a row or an L1 entry left without pivots is given back or freed as after a delete (see `Delete`_). Every
+live bucket therefore still holds a route. No bucket or entry merge is tried.
+
 The audit receipt is sent after that settle and carries the new epoch. Lookups stamped with an earlier epoch answer
 from the table as it stood, in which the uncorrectable words were already treated as empty and could set
 ``lpm_err``. From the new epoch on, lookups answer exactly as for the route set without the withdrawn routes and
