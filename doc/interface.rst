@@ -2294,8 +2294,9 @@ transaction of its own:
 #. The changes are committed together, which raises the committed epoch by one, and settled.
 
 A bucket that the clearing leaves without a live route is freed and its pivot removed, as by the delete of its last
-route, and a row or an L1 entry left without pivots is given back or freed as after a delete (see `Delete`_). Every
-live bucket therefore still holds a route. No bucket or entry merge is tried.
+route (see `Delete`_). A cleared root pivot of an entry of 12 bits or more is written again as a root without a
+bucket, and a row or an L1 entry left without pivots is given back or freed as after a delete. Every live bucket
+therefore still holds a route. No bucket or entry merge is tried.
 
 The audit receipt is sent after that settle and carries the new epoch. Lookups stamped with an earlier epoch answer
 from the table as it stood, in which the uncorrectable words were already treated as empty and could set
