@@ -203,3 +203,7 @@ Tests that fail and are listed in `dv/tests/cases/known_fail.list`:
 - `lpm_set_split_churn_s2` (in `make targets`): not yet run against the merged RTL. Seed 1 passes.
 - `aging_commands_s1` (in `make targets`): not yet run against the merged RTL. Before the scan's turns were merged it
   showed no aging step under back-to-back commands; its run of about 890,000 cycles timed out on a loaded machine.
+- `chain_bound_max_s1`, `chain_no_victim_s1`: new directed cases for the cover points `c_chain_bound_max` (a chain
+  placed after exactly 64 moves) and `c_rollback_no_victim` (a chain stopped short of the bound by a 144-bit entry
+  with no eligible victim). They build and have not yet run, because no harness build with coverage counters
+  completed on this release.
