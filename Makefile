@@ -19,7 +19,7 @@ TB_SRC    := $(wildcard dv/tb/*.cpp) dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
-.PHONY: all lint test elab model mutants mutants-top mutants-pending mutants-draw alpm-policy targets lpm-fill-top clean
+.PHONY: all ci ci-test ci-static lint test elab model mutants mutants-top mutants-pending mutants-draw alpm-policy targets lpm-fill-top clean
 
 all: lint test elab
 
@@ -46,6 +46,19 @@ lint-slang-chk:
 # verible takes one file per call when it only checks
 lint-format:
 	@cat $(RTL_F) $(CHK_F) | xargs -P $(JOBS) -n 1 verible-verilog-format --verify
+
+# ci: lint beside the simulator builds, then the simulations with elab and formal beside them at a lower
+# priority, because the longest runs leave cores idle, then the mutants on the whole machine
+ci:
+	@$(MAKE) --no-print-directory -j2 lint sims
+	@$(MAKE) --no-print-directory -j2 ci-test ci-static
+	@$(MAKE) --no-print-directory mutants
+
+ci-test:
+	@$(MAKE) --no-print-directory test
+
+ci-static:
+	@nice -n 10 $(MAKE) --no-print-directory elab formal
 
 # top-level harness; its scheduler sees the whole flat design, so a combinational loop through several children
 # stops the build (make elab checks one child at a time). The front end holds over 3 GB, so it exits before the
