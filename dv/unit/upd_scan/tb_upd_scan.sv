@@ -165,6 +165,10 @@ module tb_upd_scan;
   bit    cmd_pending = 0;
   bit    back_to_back = 0;
   bit    rehash_rows = 0;
+  int    read_start_percent = 0;
+  bit    read_start = 0;
+  int    read_drops = 0;
+  longint read_drop_check = -1;
 
   // share measurement: longest command and row, removal and bit-store wait cycles since the last step
   bit    share_on = 0;
@@ -332,6 +336,10 @@ module tb_upd_scan;
         if ($urandom_range(99) < accept_percent) ctrl_take = 1'b1;
       end else if (cmd_pending && !turn_hold) begin
         cmd_start = 1;
+      end else if (hitmem_scan_rvalid && step_age && $urandom_range(99) < read_start_percent) begin
+        // work that starts as the step's read returns, before the first offer, which the scan must drop
+        cmd_start  = 1;
+        read_start = 1;
       end
     end
     turn_other = cmd_start;
@@ -483,6 +491,9 @@ module tb_upd_scan;
       end
     end
 
+    // a dropped row is no longer offered once the controller is busy
+    if (cycle == read_drop_check && scan_ctrl_aged_valid) fail("offer kept after other work started");
+
     // offers; other work started before the first offer makes the scan drop the row
     busy_next = (ctrl_busy > 0) ? ctrl_busy - 1 : 0;
     if (scan_ctrl_aged_valid && ctrl_scan_aged_ready) begin
@@ -507,10 +518,20 @@ module tb_upd_scan;
       row_len = rehash_rows ? $urandom_range(20, 120) : 0;
       if (cmd_len > share_cmd_max) share_cmd_max = cmd_len;
       if (row_len > share_row_max) share_row_max = row_len;
-      busy_next   = cmd_len + row_len;
+      busy_next = cmd_len + row_len;
       cmd_pending = 0;
+      if (read_start && offers_open) begin
+        for (int s = 0; s < EM_SLOTS; s++) begin
+          if (expect_offer[s]) begin
+            read_drops++;
+            read_drop_check = cycle + 2;
+            break;
+          end
+        end
+      end
       offers_open = 0;
     end
+    read_start = 0;
 
     @(posedge clk);
     ctrl_busy <= busy_next;
@@ -585,6 +606,18 @@ module tb_upd_scan;
       $display("phase %0d: limit %0d, %0d steps, %0d counted, %0d offers taken, passes %0d", phase,
                next_limit, steps, fresh_steps, offers, scan_host_passes);
     end
+
+    // other work that starts as a step's read returns, at limit 1
+    next_limit = 1;
+    next_interval = 0;
+    hit_percent = 10;
+    cmd_percent = 2;
+    accept_percent = 100;
+    read_start_percent = 30;
+    for (int c = 0; c < 20000; c++) run_cycle();
+    read_start_percent = 0;
+    $display("read-time work: %0d rows dropped before their first offer", read_drops);
+    if (read_drops < 10) fail($sformatf("only %0d rows dropped by work that starts as the read returns", read_drops));
 
     // share of the scan: a pass under back-to-back commands, then with a rehash row before every command;
     // limit 3 keeps every idle slot at age 3
