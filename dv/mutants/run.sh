@@ -21,6 +21,7 @@ mutate_one() {
   local build=$1 id=$2 table=dv/mutants/mutants.tsv
   local file line old new test
   IFS=$'\t' read -r _ _ _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ "$old" = "$new" ]; then echo "$id NOFAULT"; return; fi
   local work=$build/$id
   rm -rf "$work"
   mkdir -p "$work"
@@ -57,8 +58,13 @@ mutate_one() {
     wrap+=(env OBJCACHE=ccache CCACHE_DIR="${CCACHE_DIR:-$build/ccache}" CCACHE_BASEDIR="$work")
   fi
 
+  # a compiler killed by a signal, most often for want of memory, says nothing about the fault
   if ! (cd "$work" && "${wrap[@]}" make -s BUILD=build JOBS=$jobs TB_OPT=-O0 COVERAGE= "$target" >build.log 2>&1); then
-    echo "$id NOBUILD"
+    if grep -qE 'threw signal|Killed signal|Error 13[47]' "$work/build.log"; then
+      echo "$id BUILDKILLED"
+    else
+      echo "$id NOBUILD"
+    fi
     return
   fi
   # a wall-clock time-out is not a kill; the testbench's cycle watchdog is
@@ -102,10 +108,15 @@ select_rows |
 
 killed=0
 equivalent=0
+nofault=0
 bad=0
 while read -r id verdict; do
   case "$verdict" in
     KILLED) killed=$((killed + 1)) ;;
+    NOFAULT)
+      nofault=$((nofault + 1))
+      echo "$id plants no fault (its new text is its old text), not run and not counted"
+      ;;
     EQUIVALENT)
       equivalent=$((equivalent + 1))
       echo "$id survived, proved equivalent"
@@ -128,7 +139,7 @@ while read -r id verdict; do
 done <"$build/summary"
 rows=$(select_rows | wc -l)
 [ "$rows" -gt 0 ] || { echo "no mutant in scope $scope"; exit 1; }
-echo "mutants ($scope): $rows run, $killed killed, $equivalent proved equivalent"
+echo "mutants ($scope): $((rows - nofault)) run, $killed killed, $equivalent proved equivalent"
 [ "$scope" = pending ] || [ "$pending_ids" = " " ] ||
   echo "rows drawn but not yet run once, left out (dv/mutants/pending.tsv):$pending_ids"
 [ "$bad" -eq 0 ] && [ "$(wc -l <"$build/summary")" -eq "$rows" ]
