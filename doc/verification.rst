@@ -283,6 +283,12 @@ A row is judged as follows.
        own cycle watchdog is what catches a hang.
    * - ``NOBUILD``
      - The copy did not build. This is never counted as a kill. The row leaves the table.
+   * - ``BUILDKILLED``
+     - A compiler or Verilator was killed by a signal, most often for want of memory. This fails the target and the
+       row is run again. It says nothing about the fault.
+   * - ``NOFAULT``
+     - The row's new text is its old text, so it plants no fault. The row is not run and not counted, and a later
+       draw adds a row to its unit in its place.
    * - ``GONE``
      - The recorded text is no longer in the file. The row leaves the table.
 
@@ -291,11 +297,14 @@ of the RTL in ``gold_rtl``. For a fault in combinational code the script matches
 net and proves every match with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. For the reset value of a flop
 that is written before it is read, the script builds a miter of the two copies (``kc_upd_scan_miter.sv``) that
 asserts equal outputs, equal values of every other register and equal values of the mutated flop wherever it is
-read, and proves the assertions by temporal induction from reset. The scripts of M18, M38 and M52 were also run
-against a fault that changes behaviour, and each fails on it.
+read, and proves the assertions by temporal induction from reset. ``kc_resolve_miter.sv`` does the same for the
+resolver. Its data flops have no reset, so a pipeline stage is compared only while it holds a lookup. The scripts of
+M18, M38 and M52 were also run against a fault that changes behaviour, and each fails on it.
 
-Rows are never redrawn and ids are never reused. A later draw only adds rows for units that have none, and the
-table is committed before any of the new rows is run.
+Rows are never redrawn and ids are never reused. A later draw only adds rows, either for units that have none or,
+given a unit, a class and a count (``bash dv/mutants/draw.sh em control 1``), on lines of that unit that no row
+holds yet, with a seed numbered by the rows that the unit and class already have. New rows are listed in
+``dv/mutants/pending.tsv``, and the table is committed before any of them is run.
 
 Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge and L1 default parts, the ACL lanes,
 merge and overflow array, and the resolver merge. Nine of the 17 are on control lines. M42 has been run and is

@@ -59,8 +59,10 @@ mutate_one() {
   fi
 
   # a compiler killed by a signal, most often for want of memory, says nothing about the fault
-  if ! (cd "$work" && "${wrap[@]}" make -s BUILD=build JOBS=$jobs TB_OPT=-O0 COVERAGE= "$target" >build.log 2>&1); then
-    if grep -qE 'threw signal|Killed signal|Error 13[47]' "$work/build.log"; then
+  (cd "$work" && "${wrap[@]}" make -s BUILD=build JOBS=$jobs TB_OPT=-O0 COVERAGE= "$target" >build.log 2>&1)
+  local built=$?
+  if [ "$built" -ne 0 ]; then
+    if [ "$built" -gt 128 ] || grep -qE 'threw signal|Killed signal|Error 13[47]' "$work/build.log"; then
       echo "$id BUILDKILLED"
     else
       echo "$id NOBUILD"
