@@ -308,8 +308,9 @@ holds yet, with a seed numbered by the rows that the unit and class already have
 
 Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge and L1 default parts, the ACL lanes,
 merge and overflow array, and the resolver merge. Nine of the 17 are on control lines. M42 has been run and is
-killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M52 has an equivalence proof. The other new
-rows have not been run yet.
+killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M51 has been run and is killed by
+``unit_acl_lkp`` (ACL results differ from the testbench's priority scan). M52 has an equivalence proof. M59 is a
+control row of the exact-match lookup, drawn in place of M08. The other new rows have not been run yet.
 
 The rows that earlier releases could not settle are judged as follows.
 
@@ -330,6 +331,18 @@ The rows that earlier releases could not settle are judged as follows.
    * - M38
      - Proved equivalent
      - ``M38.ys``. ``scan_fresh`` is set by the grant of every step before a step read uses it.
+   * - M13
+     - Proved equivalent
+     - ``M13.ys``. ``res_tag`` differs only from reset until the first result, and the specification gives it only
+       with a result. The proof compares every other output in every cycle and ``res_tag`` from the first result on.
+   * - M37
+     - Killed by ``unit_upd_scan``
+     - The testbench's controller stand-in starts other work in the cycle in which a step's read data returns, so
+       the scan must drop the row before its first offer. The fault keeps offering the row. ``kc_upd_ctrl`` holds
+       commands and rehash rows for the whole turn, so the top level never reaches this drop.
+   * - M08
+     - No fault
+     - The old and new text are the same. M59 was drawn for the exact-match unit in its place.
    * - M19
      - Waived
      - ``add_lane`` is a port of ``kc_upd_em_plan``, so the module alone is not equivalent. It is read only for a
