@@ -309,7 +309,8 @@ holds yet, with a seed numbered by the rows that the unit and class already have
 Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge and L1 default parts, the ACL lanes,
 merge and overflow array, and the resolver merge. Nine of the 17 are on control lines. M42 has been run and is
 killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M51 has been run and is killed by
-``unit_acl_lkp`` (ACL results differ from the testbench's priority scan). M52 has an equivalence proof. M59 is a
+``unit_acl_lkp`` (ACL results differ from the testbench's priority scan). M52 survives ``unit_acl_lkp`` and is
+proved equivalent by ``M52.ys``. M59 is a
 control row of the exact-match lookup, drawn in place of M08. The other new rows have not been run yet.
 
 The rows that earlier releases could not settle are judged as follows.

@@ -158,14 +158,14 @@ Features and checks not finished for release 1.0:
   marked previous release or before the merge are older), the RTL fills of the IPv6, many-VRF, skewed, clustered and
   churn route sets (model only), and the update rate on a table filled to 80 % of nominal.
 - Mutants: M19 and M41 are waived in `dv/mutants/waivers.tsv`, each with its reason, and no survivor is listed in
-  `dv/mutants/known_survivors.tsv`. M11, M13, M18 and M38 survive their tests and are proved equivalent by the
-  scripts in `dv/mutants/equiv`, M13 from the first result on, because the specification gives `res_tag` only with
-  a result. M37 is killed by `unit_upd_scan`. M08 plants no fault (its new text is its old text), so it is not run
-  and not counted, and M59 was drawn for the exact-match unit in its place. M51 has been run once and is killed by
-  `unit_acl_lkp`. The other rows from M43 to M59 (except M46, whose line is gone) have not been run once and wait in
-  `dv/mutants/pending.tsv` outside CI (`make mutants-pending`). The top-level rows M01 to M03, M09 to M11, M13, M20
-  to M22 and M31 were last run in full on an earlier release, and M13's proof was run on a mutated copy of its own.
-  The unit scope of `make mutants` has not been timed on this release.
+  `dv/mutants/known_survivors.tsv`. M11, M13, M18, M38 and M52 survive their tests and are proved equivalent by
+  the scripts in `dv/mutants/equiv`, M13 from the first result on, because the specification gives `res_tag` only
+  with a result. M37 is killed by `unit_upd_scan`. M08 plants no fault (its new text is its old text), so it is
+  not run and not counted, and M59 was drawn for the exact-match unit in its place. M51 and M52 have been run once,
+  and `unit_acl_lkp` kills M51. The other rows from M43 to M59 (except M46, whose line is gone) have not been run
+  once and wait in `dv/mutants/pending.tsv` outside CI (`make mutants-pending`). The top-level rows M01 to M03, M09
+  to M11, M13, M20 to M22 and M31 were last run in full on an earlier release, and M13's proof was run on a mutated
+  copy of its own. The unit scope of `make mutants` has not been timed on this release.
 - The formal proofs do not cover the L1 longest-pivot select or the ACL overflow winner tree, which are checked
   against a linear scan in simulation only. SECDED correction and detection follow from a proof that the encoder and
   decoder equal a reference Hamming code, not from a direct proof over every error pattern.
