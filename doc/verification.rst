@@ -308,9 +308,9 @@ holds yet, with a seed numbered by the rows that the unit and class already have
 
 Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge and L1 default parts, the ACL lanes,
 merge and overflow array, and the resolver merge. Nine of the 17 are on control lines. M42 has been run and is
-killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M51, M53 and M54 have been run and are
-killed by ``unit_acl_lkp`` (ACL results differ from the testbench's priority scan, and for M53 the checker's
-``a_ovf_not_lost`` fails). M52 survives ``unit_acl_lkp`` and is
+killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M51, M53, M54 and M55 have been run and
+are killed by ``unit_acl_lkp`` (ACL results differ from the testbench's priority scan, or for M53 and M55 a checker
+assertion fails). M52 survives ``unit_acl_lkp`` and is
 proved equivalent by ``M52.ys``. M59 is a
 control row of the exact-match lookup, drawn in place of M08. The other new rows have not been run yet.
 

@@ -161,8 +161,8 @@ Features and checks not finished for release 1.0:
   `dv/mutants/known_survivors.tsv`. M11, M13, M18, M38 and M52 survive their tests and are proved equivalent by
   the scripts in `dv/mutants/equiv`, M13 from the first result on, because the specification gives `res_tag` only
   with a result. M37 is killed by `unit_upd_scan`. M08 plants no fault (its new text is its old text), so it is
-  not run and not counted, and M59 was drawn for the exact-match unit in its place. M51 to M54 have been run once,
-  and `unit_acl_lkp` kills M51, M53 and M54. The other rows from M43 to M59 (except M46, whose line is gone) have not been run
+  not run and not counted, and M59 was drawn for the exact-match unit in its place. M51 to M55 have been run once,
+  and `unit_acl_lkp` kills M51, M53, M54 and M55. The other rows from M43 to M59 (except M46, whose line is gone) have not been run
   once and wait in `dv/mutants/pending.tsv` outside CI (`make mutants-pending`). The top-level rows M01 to M03, M09
   to M11, M13, M20 to M22 and M31 were last run in full on an earlier release, and M13's proof was run on a mutated
   copy of its own. The unit scope of `make mutants` has not been timed on this release.
