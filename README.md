@@ -157,11 +157,12 @@ Features and checks not finished for release 1.0:
 - Not run on this release: `make pnr`, the gate-level check from unknown state, `make targets` (the figures above
   marked previous release or before the merge are older), the RTL fills of the IPv6, many-VRF, skewed, clustered and
   churn route sets (model only), and the update rate on a table filled to 80 % of nominal.
-- Mutants: M19 and M41 are waived in `dv/mutants/waivers.tsv`, each with its reason, and no survivor is listed in
-  `dv/mutants/known_survivors.tsv`. M11, M13, M18, M38 and M52 survive their tests and are proved equivalent by
+- Mutants: M19 and M41 are waived in `dv/mutants/waivers.tsv`, each with its reason. M56 (an extra iteration of
+  an overflow-array loop of `kc_acl_ovf`) survives `unit_acl_lkp` on its first run and has no test or equivalence
+  proof yet, so it is listed in `dv/mutants/known_survivors.tsv`. M11, M13, M18, M38 and M52 survive their tests and are proved equivalent by
   the scripts in `dv/mutants/equiv`, M13 from the first result on, because the specification gives `res_tag` only
   with a result. M37 is killed by `unit_upd_scan`. M08 plants no fault (its new text is its old text), so it is
-  not run and not counted, and M59 was drawn for the exact-match unit in its place. M51 to M55 have been run once,
+  not run and not counted, and M59 was drawn for the exact-match unit in its place. M51 to M56 have been run once,
   and `unit_acl_lkp` kills M51, M53, M54 and M55. The other rows from M43 to M59 (except M46, whose line is gone) have not been run
   once and wait in `dv/mutants/pending.tsv` outside CI (`make mutants-pending`). The top-level rows M01 to M03, M09
   to M11, M13, M20 to M22 and M31 were last run in full on an earlier release, and M13's proof was run on a mutated
