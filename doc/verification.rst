@@ -310,10 +310,9 @@ Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge an
 merge and overflow array, and the resolver merge. Nine of the 17 are on control lines. M42 has been run and is
 killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M51, M53, M54 and M55 have been run and
 are killed by ``unit_acl_lkp`` (ACL results differ from the testbench's priority scan, or for M53 and M55 a checker
-assertion fails). M56 survives ``unit_acl_lkp`` with no proof yet and is listed in
-``dv/mutants/known_survivors.tsv``. M52 survives ``unit_acl_lkp`` and is
-proved equivalent by ``M52.ys``. M59 is a
-control row of the exact-match lookup, drawn in place of M08. The other new rows have not been run yet.
+assertion fails). M52 survives ``unit_acl_lkp`` and is proved equivalent by ``M52.ys``. M56 survives
+``unit_acl_lkp`` with no proof yet and is listed in ``dv/mutants/known_survivors.tsv``. M59 is a control row of the
+exact-match lookup, drawn in place of M08. The other new rows have not been run yet.
 
 The rows that earlier releases could not settle are judged as follows.
 
