@@ -285,6 +285,12 @@ A row is judged as follows.
        own cycle watchdog is what catches a hang.
    * - ``NOBUILD``
      - The copy did not build. This is never counted as a kill. The row leaves the table.
+   * - ``BUILDKILLED``
+     - A compiler or Verilator was killed by a signal, most often for want of memory. This fails the target and the
+       row is run again. It says nothing about the fault.
+   * - ``NOFAULT``
+     - The row's new text is its old text, so it plants no fault. The row is not run and not counted, and a later
+       draw adds a row to its unit in its place.
    * - ``GONE``
      - The recorded text is no longer in the file. The row leaves the table.
 
@@ -293,16 +299,22 @@ of the RTL in ``gold_rtl``. For a fault in combinational code the script matches
 net and proves every match with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. For the reset value of a flop
 that is written before it is read, the script builds a miter of the two copies (``kc_upd_scan_miter.sv``) that
 asserts equal outputs, equal values of every other register and equal values of the mutated flop wherever it is
-read, and proves the assertions by temporal induction from reset. The scripts of M18, M38 and M52 were also run
-against a fault that changes behaviour, and each fails on it.
+read, and proves the assertions by temporal induction from reset. ``kc_resolve_miter.sv`` does the same for the
+resolver. Its data flops have no reset, so a pipeline stage is compared only while it holds a lookup. The scripts of
+M18, M38 and M52 were also run against a fault that changes behaviour, and each fails on it.
 
-Rows are never redrawn and ids are never reused. A later draw only adds rows for units that have none, and the
-table is committed before any of the new rows is run.
+Rows are never redrawn and ids are never reused. A later draw only adds rows, either for units that have none or,
+given a unit, a class and a count (``bash dv/mutants/draw.sh em control 1``), on lines of that unit that no row
+holds yet, with a seed numbered by the rows that the unit and class already have. New rows are listed in
+``dv/mutants/pending.tsv``, and the table is committed before any of them is run.
 
 Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge and L1 default parts, the ACL lanes,
 merge and overflow array, and the resolver merge. Nine of the 17 are on control lines. M42 has been run and is
-killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M52 has an equivalence proof. The other new
-rows have not been run yet.
+killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M51, M53, M54 and M55 have been run and
+are killed by ``unit_acl_lkp`` (ACL results differ from the testbench's priority scan, or for M53 and M55 a checker
+assertion fails). M52 survives ``unit_acl_lkp`` and is proved equivalent by ``M52.ys``. M56 survives
+``unit_acl_lkp`` with no proof yet and is listed in ``dv/mutants/known_survivors.tsv``. M59 is a control row of the
+exact-match lookup, drawn in place of M08. The other new rows have not been run yet.
 
 The rows that earlier releases could not settle are judged as follows.
 
@@ -323,6 +335,18 @@ The rows that earlier releases could not settle are judged as follows.
    * - M38
      - Proved equivalent
      - ``M38.ys``. ``scan_fresh`` is set by the grant of every step before a step read uses it.
+   * - M13
+     - Proved equivalent
+     - ``M13.ys``. ``res_tag`` differs only from reset until the first result, and the specification gives it only
+       with a result. The proof compares every other output in every cycle and ``res_tag`` from the first result on.
+   * - M37
+     - Killed by ``unit_upd_scan``
+     - The testbench's controller stand-in starts other work in the cycle in which a step's read data returns, so
+       the scan must drop the row before its first offer. The fault keeps offering the row. ``kc_upd_ctrl`` holds
+       commands and rehash rows for the whole turn, so the top level never reaches this drop.
+   * - M08
+     - No fault
+     - The old and new text are the same. M59 was drawn for the exact-match unit in its place.
    * - M19
      - Waived
      - ``add_lane`` is a port of ``kc_upd_em_plan``, so the module alone is not equivalent. It is read only for a
