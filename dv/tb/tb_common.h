@@ -300,5 +300,48 @@ inline kc::Route make_route(bool ipv6, uint16_t vrf, int length, uint64_t addres
   return r;
 }
 
+// random routes of both families in 48 vrfs, which the split tests change between moves of the ipv4/ipv6 split
+struct SplitRoutes {
+  Env& env;
+  std::shared_ptr<TableTraffic> traffic;
+  RouteGen gen;
+  std::vector<kc::Route> present;
+
+  SplitRoutes(Env& test_env, ResultCounts& counts, uint16_t first_vrf, uint16_t vrf_step)
+      : env(test_env), traffic(table_setup(test_env, counts)) {
+    gen.vrfs.clear();
+    for (int v = 0; v < 48; ++v) gen.vrfs.push_back(static_cast<uint16_t>(first_vrf + vrf_step * v));
+    gen.ipv6_share = 0.4;
+    gen.nest_share = 0.2;
+    traffic->vrfs = gen.vrfs;
+    add(300);
+    env.wait_commands();
+  }
+
+  void add(int count) {
+    for (int i = 0; i < count; ++i) {
+      kc::Route r = gen.make(env.rng, present);
+      present.push_back(r);
+      traffic->routes.push_back(r);
+      lpm_insert(env, r);
+      throttle(env, 16);
+    }
+  }
+
+  // SET_SPLIT, then 30 routes added and 15 removed behind it
+  CommandPtr move(int row) {
+    CommandPtr command = env.send(kc::cmd_set_split(row, env.next_cookie()));
+    add(30);
+    for (int i = 0; i < 15 && !present.empty(); ++i) {
+      const size_t k = env.rng.range(0, present.size() - 1);
+      lpm_delete(env, present[k]);
+      present.erase(present.begin() + k);
+    }
+    env.wait_commands();
+    env.run(300);
+    return command;
+  }
+};
+
 
 }  // namespace tb

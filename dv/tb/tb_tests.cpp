@@ -1769,37 +1769,9 @@ void lpm_split_traffic(Env& env) {
 void lpm_set_split(Env& env) {
   env.start();
   ResultCounts counts;
-  auto t = table_setup(env, counts);
-  RouteGen gen;
-  gen.vrfs.clear();
-  for (int v = 0; v < 48; ++v) gen.vrfs.push_back(static_cast<uint16_t>(0x200 + 5 * v));
-  gen.ipv6_share = 0.4;
-  gen.nest_share = 0.2;
-  t->vrfs = gen.vrfs;
-  std::vector<kc::Route> present;
-  auto add = [&](int n) {
-    for (int i = 0; i < n; ++i) {
-      kc::Route r = gen.make(env.rng, present);
-      present.push_back(r);
-      t->routes.push_back(r);
-      lpm_insert(env, r);
-      throttle(env, 16);
-    }
-  };
-  add(300);
-  env.wait_commands();
+  SplitRoutes routes(env, counts, 0x200, 5);
   std::vector<CommandPtr> splits;
-  for (int row : {1024, 5500, 6144, 4000, 2500, 3000}) {
-    splits.push_back(env.send(kc::cmd_set_split(row, env.next_cookie())));
-    add(30);
-    for (int i = 0; i < 15 && !present.empty(); ++i) {
-      const size_t k = env.rng.range(0, present.size() - 1);
-      lpm_delete(env, present[k]);
-      present.erase(present.begin() + k);
-    }
-    env.wait_commands();
-    env.run(300);
-  }
+  for (int row : {1024, 5500, 6144, 4000, 2500, 3000}) splits.push_back(routes.move(row));
   // at 6,144 every row holds IPv4 buckets, so the live IPv6 buckets have nowhere to go and the move is refused
   const auto& u = env.model.unpredicted();
   expect(u.lpm_table_full == 0 && u.txn_too_large == 0 && u.split_full == 1,

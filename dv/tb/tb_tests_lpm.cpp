@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <set>
@@ -680,59 +681,56 @@ void lpm_defaults(Env& env) {
 void lpm_split_evac(Env& env) {
   env.start();
   ResultCounts counts;
-  auto t = table_setup(env, counts);
-  RouteGen gen;
-  gen.vrfs.clear();
-  for (int v = 0; v < 48; ++v) gen.vrfs.push_back(static_cast<uint16_t>(0x300 + 7 * v));
-  gen.ipv6_share = 0.4;
-  gen.nest_share = 0.2;
-  t->vrfs = gen.vrfs;
-  std::vector<kc::Route> present;
-  auto add = [&](int n) {
-    for (int i = 0; i < n; ++i) {
-      kc::Route r = gen.make(env.rng, present);
-      present.push_back(r);
-      t->routes.push_back(r);
+  SplitRoutes routes(env, counts, 0x300, 7);
+
+  // before each move a bucket of the evacuated family is planted in a vrf of its own, where the placement rules put
+  // it inside the rows that change family. An ipv6 route in a new vrf takes the lowest free ipv6 row, and fewer
+  // than 400 routes are inserted before the move to 5,900. The 17th ipv4 route of a new vrf splits its bucket, and
+  // the vrf pivot keeps at least one route in the second new bucket at the highest free ipv4 row. Planted routes
+  // are never deleted, so every move must evacuate.
+  struct Move {
+    int row;
+    bool ipv6;
+  };
+  const Move moves[] = {{1024, false}, {5500, true}, {5900, true}, {4000, false}, {2500, false}, {3000, true}};
+  uint16_t vrf = 0x600;
+  for (const auto& m : moves) {
+    std::set<uint64_t> used;
+    const int planted = m.ipv6 ? 1 : 17;
+    while (static_cast<int>(used.size()) < planted) {
+      const kc::Route r = make_route(m.ipv6, vrf, m.ipv6 ? 48 : 24, env.rng.u64(),
+                                     static_cast<uint16_t>(env.rng.u32()));
+      if (!used.insert(r.address).second) continue;
+      routes.traffic->routes.push_back(r);
       lpm_insert(env, r);
       throttle(env, 16);
     }
-  };
-  add(300);
-  env.wait_commands();
-  const uint16_t epoch0 = static_cast<uint16_t>(env.read(reg::kEpoch) & 0xffff);
-  std::vector<CommandPtr> splits;
-  for (int row : {1024, 5500, 5900, 4000, 2500, 3000}) {
-    splits.push_back(env.send(kc::cmd_set_split(row, env.next_cookie())));
-    add(30);
-    for (int i = 0; i < 15 && !present.empty(); ++i) {
-      const size_t k = env.rng.range(0, present.size() - 1);
-      lpm_delete(env, present[k]);
-      present.erase(present.begin() + k);
-    }
+    routes.traffic->vrfs.push_back(vrf++);
     env.wait_commands();
-    env.run(300);
-    expect(env.read(KC_REG_LPM_SPLIT) == static_cast<uint32_t>(row),
-           format("LPM_SPLIT 0x%x after SET_SPLIT %d", env.read(KC_REG_LPM_SPLIT), row));
+
+    const uint16_t committed = env.model.epoch();
+    const kc::Receipt got = env.receipt_of(routes.move(m.row)).got;
+    expect(got.code == rc::kOk && got.epoch == static_cast<uint16_t>(committed + 1),
+           format("SET_SPLIT %d over a live %s bucket answered %s with epoch 0x%x, expected OK with epoch 0x%x",
+                  m.row, m.ipv6 ? "IPv6" : "IPv4", code_name(got.code), got.epoch, (committed + 1) & 0xffff));
+    expect(env.read(KC_REG_LPM_SPLIT) == static_cast<uint32_t>(m.row),
+           format("LPM_SPLIT 0x%x after SET_SPLIT %d", env.read(KC_REG_LPM_SPLIT), m.row));
   }
   expect_quiet_tables(env);
-  for (const auto& s : splits) {
-    const uint8_t code = env.receipt_of(s).got.code;
-    expect(code == rc::kOk, format("SET_SPLIT answered %s", code_name(code)));
-  }
-  expect(env.model.split_moves() >= 4,
-         format("only %llu SET_SPLIT commands moved live buckets", (unsigned long long)env.model.split_moves()));
 
   // every row to ipv4 while ipv6 buckets are live: refused, nothing moves and the epoch stays
-  const uint16_t epoch1 = static_cast<uint16_t>(env.read(reg::kEpoch) & 0xffff);
+  const uint16_t committed = env.model.epoch();
   auto full = env.send(kc::cmd_set_split(6144, env.next_cookie()));
   env.wait_commands();
   env.run(300);
-  const kc::Receipt& got = env.receipt_of(full).got;
-  expect(got.code == rc::kTableFull && got.epoch == epoch1,
-         format("SET_SPLIT 6144 over live ipv6 buckets answered %s with epoch 0x%x, epoch was 0x%x",
-                code_name(got.code), got.epoch, epoch1));
+  const kc::Receipt got = env.receipt_of(full).got;
+  expect(got.code == rc::kTableFull && got.epoch == committed,
+         format("SET_SPLIT 6144 over live IPv6 buckets answered %s with epoch 0x%x, expected TABLE_FULL with 0x%x",
+                code_name(got.code), got.epoch, committed));
   expect(env.read(KC_REG_LPM_SPLIT) == 3000u && env.model.split() == 3000, "a refused SET_SPLIT moved the split");
-  expect(epoch1 != epoch0, "no SET_SPLIT raised the epoch");
+  std::printf("lpm_split_evac: %llu of %zu SET_SPLIT commands moved live buckets\n",
+              (unsigned long long)env.model.split_moves(), std::size(moves));
+  expect(env.model.split_moves() == std::size(moves), "the model counted fewer moves than the receipts showed");
   expect(counts.lpm_hit > 10000, "too few lookups hit routes");
 }
 
