@@ -177,8 +177,8 @@ fails, says so, and the README's known-issues list carries it.
        ``TABLE_FULL`` with every table unchanged when the other rows cannot take the buckets. Inside an open
        transaction the split still moves only over free rows.
      - ``lpm_set_split`` (both seeds), ``lpm_set_split_churn`` (seed 1), ``dv/unit/upd_lpm`` (``case_evac``, 9
-       evacuations moving 41 buckets under lookups). ``lpm_split_evac``, which plants a live bucket in the way of
-       each of its six moves, is listed until its first run.
+       evacuations moving 41 buckets under lookups). ``lpm_split_evac`` (both seeds, a planted live bucket in the
+       way of each of its six moves).
    * - CR-5
      - No full-design timing exists. Flat synthesis ran out of memory, the per-child run did not finish, and the ACL
        lookup stayed in logic mapping for over an hour.

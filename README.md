@@ -197,8 +197,6 @@ Features and checks not finished for release 1.0:
 Tests that fail and are listed in `dv/tests/cases/known_fail.list`:
 
 - `audit_repair_s1`: the audit's clearing of uncorrectable L2 and L3 words is not built.
-- `lpm_split_evac_s1`, `lpm_split_evac_s2`: the evacuation test plants a live bucket in the rows of every
-  `SET_SPLIT` move, so each move must evacuate and raise the epoch. This form of the test has not been run yet.
 - `lpm_set_split_churn_s2` (in `make targets`): not yet run against the merged RTL. Seed 1 passes.
 - `aging_commands_s1` (in `make targets`): not yet run against the merged RTL. Before the scan's turns were merged it
   showed no aging step under back-to-back commands; its run of about 890,000 cycles timed out on a loaded machine.
