@@ -1083,13 +1083,16 @@ buckets out of those rows in two passes over the L1 entries of the evacuated fam
    the new split (free halves of rows below it for IPv4, rows at or above it with both halves free for IPv6), or
    when an L2 bank has fewer free rows than the entries with a marked pivot in that bank. It fails with
    ``UNCORRECTABLE`` when a pivot of a row it read, or a slot of a marked bucket, is uncorrectable. When both apply
-   the code is ``UNCORRECTABLE``, because every marked bucket is read before the free buckets are counted. A failed
-   ``SET_SPLIT`` writes nothing and leaves the split as it was.
+   the code is ``UNCORRECTABLE``, because every marked bucket is read before the free buckets are counted. A
+   ``SET_SPLIT`` that fails here writes nothing and leaves the split as it was.
 3. The move pass takes the marked pivots of each entry in order of bank and slot. Each marked bucket is copied
    unchanged into the lowest free bucket of its family beyond the new split (lowest row, then half 0 before half 1
    for IPv4). Every L2 row that holds a marked pivot is copied to the lowest free row of its bank with those pivots
    naming their new buckets, and the entry's next version, tagged with the next epoch's parity, points to the new
-   rows. The current version, its rows and the old buckets are not written.
+   rows. The current version, its rows and the old buckets are not written. A pivot or bucket slot that the move
+   pass reads as uncorrectable is never copied. The move pass then stops, clears the next versions it wrote and frees
+   the rows and buckets it took, and the command fails with ``UNCORRECTABLE`` with no commit, so lookups, the tables
+   and the split are as before.
 4. The command is then committed like any table command outside a transaction. Lookups of the new epoch read the
    copies and lookups of the old epoch the originals, which hold the same routes. The settle makes the next
    versions current and frees the old rows and buckets, and only then does the split move (``LPM_SPLIT``).
@@ -1120,7 +1123,7 @@ The outcome can be checked from the receipt alone.
      - ``TABLE_FULL``
      - Committed epoch
      - Unchanged
-   * - An uncorrectable pivot or bucket slot read by the check pass.
+   * - An uncorrectable pivot or bucket slot read by the check pass or the move pass.
      - ``UNCORRECTABLE``
      - Committed epoch
      - Unchanged

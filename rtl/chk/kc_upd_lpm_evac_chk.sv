@@ -25,8 +25,12 @@ module kc_upd_lpm_evac_chk
     input logic [L2_BANK_IDX_W-1:0] evac_alloc_l2_take_bank,
     input logic                     evac_alloc_l3_take,
     input logic [     L3_BKT_W-1:0] evac_alloc_l3_take_bkt,
+    input logic                     evac_alloc_drop,
 
     input logic                move_pass_q,
+    input logic                undo_q,
+    input logic                pivot_err_c,
+    input logic                bucket_err,
     input logic                ipv6_q,
     input logic [L3_ROW_W-1:0] lo_q,
     input logic [L3_ROW_W-1:0] hi_q,
@@ -40,6 +44,7 @@ module kc_upd_lpm_evac_chk
   logic                take_side_ok;
   logic                write_side_ok;
   logic                busy_q;
+  logic [    L1_N-1:0] next_valid_now;
 
   assign reset_active = !rst_n;
   assign take_row = evac_alloc_l3_take_bkt[L3_BKT_W-1:1];
@@ -60,6 +65,12 @@ module kc_upd_lpm_evac_chk
       busy_q <= 1'b0;
     end else if (lpm_evac_start || evac_lpm_done) begin
       busy_q <= lpm_evac_start;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < L1_N; i++) begin
+      next_valid_now[i] = l1_upd_entries[i].next_valid;
     end
   end
 
@@ -92,9 +103,32 @@ module kc_upd_lpm_evac_chk
   a_row_free :
   assert property (evac_alloc_l2_take |-> alloc_evac_l2_free[evac_alloc_l2_take_bank]);
 
+  // a copy is made only from words read clean in the move pass
+  a_l3_copy_clean :
+  assert property (evac_lpm_l3_write && (evac_lpm_l3_issue != '0) |-> !bucket_err);
+  a_l2_copy_clean :
+  assert property (l2_write_any |-> !pivot_err_c);
+
+  // an evacuation starts with no transaction open, so a failed move pass takes back every next version it
+  // wrote by clearing them all, and drops its takes outside any other step
+  a_undo_after_copy :
+  assert property (undo_q |-> !l2_write_any && !(evac_lpm_l3_write && (evac_lpm_l3_issue != '0)) &&
+      !evac_alloc_l2_take && !evac_alloc_l3_take);
+  a_drop_undone :
+  assert property (evac_alloc_drop |-> undo_q && move_pass_q);
+  a_undo_entry :
+  assert property (evac_lpm_l1_we && undo_q |-> !evac_lpm_l1_entry.next_valid &&
+      (evac_lpm_l1_entry.cur == l1_upd_entries[evac_lpm_l1_idx].cur) &&
+      (evac_lpm_l1_entry.state == l1_upd_entries[evac_lpm_l1_idx].state) &&
+      (evac_lpm_l1_entry.tag == l1_upd_entries[evac_lpm_l1_idx].tag));
+  a_start_no_next :
+  assert property (lpm_evac_start |-> next_valid_now == '0);
+  a_fail_no_next :
+  assert property (evac_lpm_done && (evac_lpm_code != RC_OK) |-> next_valid_now == '0);
+
   // the current version stays as lookups of the committed epoch read it
   a_l1_next_only :
-  assert property (evac_lpm_l1_we |-> evac_lpm_l1_entry.next_valid &&
+  assert property (evac_lpm_l1_we && !undo_q |-> evac_lpm_l1_entry.next_valid &&
       (evac_lpm_l1_entry.next_tag == lpm_evac_parity) &&
       (evac_lpm_l1_entry.cur == l1_upd_entries[evac_lpm_l1_idx].cur) &&
       (evac_lpm_l1_entry.state == l1_upd_entries[evac_lpm_l1_idx].state) &&
@@ -105,7 +139,7 @@ module kc_upd_lpm_evac_chk
 
   // the next version keeps the banks and the default, and only row numbers change
   a_l1_next_same :
-  assert property (evac_lpm_l1_we |->
+  assert property (evac_lpm_l1_we && !undo_q |->
       (evac_lpm_l1_entry.nxt.row_valid == evac_lpm_l1_entry.cur.row_valid) &&
       (evac_lpm_l1_entry.nxt.def_valid == evac_lpm_l1_entry.cur.def_valid) &&
       (evac_lpm_l1_entry.nxt.def_len == evac_lpm_l1_entry.cur.def_len) &&
@@ -115,5 +149,7 @@ module kc_upd_lpm_evac_chk
   cover property (evac_lpm_done && evac_lpm_change);
   c_table_full :
   cover property (evac_lpm_done && (evac_lpm_code == RC_TABLE_FULL));
+  c_undone :
+  cover property (evac_alloc_drop);
 
 endmodule

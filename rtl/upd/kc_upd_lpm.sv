@@ -135,6 +135,8 @@ module kc_upd_lpm
   kc_rcode_e                                                 evac_code;
   logic                                                      evac_change;
   logic                                                      evac_pick;
+  logic                                                      evac_drop;
+  logic                                                      maps_abort;
   logic                                                      evac_settle_q;
   logic                                                      evac_l2_issue          [ L2_BANKS];
   logic                                                      evac_l2_write;
@@ -667,7 +669,7 @@ module kc_upd_lpm
       .lpm_alloc_l3_release_ipv6(evac_active ? evac_ipv6 : cmd_q.ipv6),
       .lpm_alloc_l3_probe_bkt((plan_kind_q == PLAN_MERGE) ? anchor_q.pivot.bkt : pivots.pivot.bkt),
       .ctrl_all_txn_settle(ctrl_all_txn_settle),
-      .ctrl_all_txn_abort(ctrl_all_txn_abort),
+      .ctrl_all_txn_abort(maps_abort),
       .lpm_alloc_split_we(split_we),
       .lpm_alloc_split_target(split_target_q),
       .lpm_alloc_pick_target(evac_pick),
@@ -696,6 +698,10 @@ module kc_upd_lpm
   // split evacuation: the family whose rows shrink moves its buckets out
   assign evac_active = (state_q == LPM_EVAC);
   assign evac_ipv6 = (split_target_q > split);
+
+  // a failed move pass frees its copies through an abort of the free maps, which hold nothing else because no
+  // transaction is open, and the settle lanes then clear the freed rows
+  assign maps_abort = ctrl_all_txn_abort || evac_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -730,6 +736,7 @@ module kc_upd_lpm
       .evac_lpm_code             (evac_code),
       .evac_lpm_change           (evac_change),
       .evac_alloc_pick           (evac_pick),
+      .evac_alloc_drop           (evac_drop),
       .evac_lpm_l2_issue         (evac_l2_issue),
       .evac_lpm_l2_write         (evac_l2_write),
       .evac_lpm_l2_row           (evac_l2_row),
@@ -1237,7 +1244,7 @@ module kc_upd_lpm
       .lpm_ctrl_settle_ready (lpm_ctrl_settle_ready),
       .lpm_ctrl_settle_idle  (lpm_ctrl_settle_idle),
       .ctrl_all_txn_settle   (ctrl_all_txn_settle),
-      .ctrl_all_txn_abort    (ctrl_all_txn_abort),
+      .ctrl_all_txn_abort    (maps_abort),
       .alloc_settle_event    (alloc_settle_event),
       .alloc_settle_l2_free_d(alloc_settle_l2_free_d),
       .alloc_settle_l2_free_q(alloc_settle_l2_free_q),

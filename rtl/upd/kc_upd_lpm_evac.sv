@@ -34,6 +34,7 @@ module kc_upd_lpm_evac
     output kc_rcode_e evac_lpm_code,
     output logic      evac_lpm_change,
     output logic      evac_alloc_pick,
+    output logic      evac_alloc_drop,
 
     output logic                           evac_lpm_l2_issue[ L2_BANKS],
     output logic                           evac_lpm_l2_write,
@@ -66,7 +67,7 @@ module kc_upd_lpm_evac
   localparam int ENTRY_BIT_IDX_W = $clog2(ENTRY_GROUP_W);
   localparam int NEED_W = L3_BKT_W + 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     EV_IDLE,
     EV_NEXT,
     EV_LOAD,
@@ -81,12 +82,16 @@ module kc_upd_lpm_evac
     EV_ROWS_WRITE,
     EV_ENTRY,
     EV_CHECK,
+    EV_UNDO,
+    EV_DROP,
     EV_DONE
   } evac_state_e;
 
   evac_state_e                                          state_q;
   evac_state_e                                          state_d;
   logic                                                 move_pass_q;
+  logic                                                 undo_q;
+  logic                                                 move_err;
   logic                                                 ipv6_q;
   logic             [      L3_ROW_W-1:0]                lo_q;
   logic             [      L3_ROW_W-1:0]                hi_q;
@@ -134,13 +139,14 @@ module kc_upd_lpm_evac
       EV_IDLE: if (lpm_evac_start) state_d = EV_NEXT;
       EV_NEXT: begin
         if (pending_group_q != '0) state_d = EV_LOAD;
+        else if (undo_q) state_d = EV_DROP;
         else state_d = move_pass_q ? EV_DONE : EV_CHECK;
       end
-      EV_LOAD: state_d = EV_ROWS_READ;
+      EV_LOAD: state_d = undo_q ? EV_UNDO : EV_ROWS_READ;
       EV_ROWS_READ: state_d = EV_ROWS_WAIT;
       EV_ROWS_WAIT: if (port_evac_idle) state_d = EV_MARK;
       EV_MARK: begin
-        if (pivot_err_c && !move_pass_q) state_d = EV_DONE;
+        if (pivot_err_c) state_d = move_pass_q ? EV_NEXT : EV_DONE;
         else if (named_c == '0) state_d = EV_NEXT;
         else state_d = EV_PIVOT;
       end
@@ -152,7 +158,7 @@ module kc_upd_lpm_evac
       EV_BUCKET_WAIT: begin
         if (port_evac_idle) begin
           if (!move_pass_q) state_d = bucket_err ? EV_DONE : EV_PIVOT;
-          else state_d = EV_COPY_PICK;
+          else state_d = bucket_err ? EV_NEXT : EV_COPY_PICK;
         end
       end
       EV_COPY_PICK: if (alloc_evac_ready) state_d = EV_COPY_WAIT;
@@ -164,6 +170,8 @@ module kc_upd_lpm_evac
           state_d = ((bucket_need_q != '0) && (bucket_need_q <= room_count) && rows_fit) ? EV_NEXT : EV_DONE;
         end
       end
+      EV_UNDO: state_d = EV_NEXT;
+      EV_DROP: state_d = EV_DONE;
       EV_DONE: state_d = EV_IDLE;
       default: state_d = EV_IDLE;
     endcase
@@ -193,15 +201,28 @@ module kc_upd_lpm_evac
     end
   end
 
+  // a word that turned uncorrectable after the check pass stops the move pass, which then takes back the next
+  // versions it wrote and drops the rows and buckets it took, because its copies must not carry the word
+  assign move_err = move_pass_q && (((state_q == EV_MARK) && pivot_err_c) ||
+                                    ((state_q == EV_BUCKET_WAIT) && port_evac_idle && bucket_err));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      undo_q <= 1'b0;
+    end else if (lpm_evac_start || move_err) begin
+      undo_q <= move_err;
+    end
+  end
+
   // outcome
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_q <= RC_OK;
     end else if (lpm_evac_start) begin
       code_q <= RC_OK;
-    end else if ((state_q == EV_MARK) && pivot_err_c && !move_pass_q) begin
+    end else if ((state_q == EV_MARK) && pivot_err_c) begin
       code_q <= RC_UNCORRECTABLE;
-    end else if ((state_q == EV_BUCKET_WAIT) && port_evac_idle && !move_pass_q && bucket_err) begin
+    end else if ((state_q == EV_BUCKET_WAIT) && port_evac_idle && bucket_err) begin
       code_q <= RC_UNCORRECTABLE;
     end else if ((state_q == EV_CHECK) && (state_d == EV_DONE)) begin
       code_q <= (bucket_need_q == '0) ? RC_OK : RC_TABLE_FULL;
@@ -210,11 +231,12 @@ module kc_upd_lpm_evac
 
   assign evac_lpm_done = (state_q == EV_DONE);
   assign evac_lpm_code = code_q;
-  assign evac_lpm_change = move_pass_q;
+  assign evac_lpm_change = move_pass_q && !undo_q;
   assign evac_alloc_pick = move_pass_q && (state_q != EV_IDLE);
+  assign evac_alloc_drop = (state_q == EV_DROP);
 
-  // entries of the family, visited in index order in both passes
-  assign pending_fill = lpm_evac_start || ((state_q == EV_CHECK) && (state_d == EV_NEXT));
+  // entries of the family, visited in index order in both passes, and those the move pass visited for the undo
+  assign pending_fill = lpm_evac_start || ((state_q == EV_CHECK) && (state_d == EV_NEXT)) || move_err;
   assign pending_clear = (state_q == EV_NEXT) && (pending_group_q != '0);
 
   always_comb begin
@@ -238,7 +260,8 @@ module kc_upd_lpm_evac
     if (pending_fill) begin
       for (int i = 0; i < L1_N; i++) begin
         pending_d[i] = entry_visible(l1_upd_entries[i].state, l1_upd_entries[i].tag, lpm_evac_parity
-            ) && (l1_upd_entries[i].ipv6 == (lpm_evac_start ? lpm_evac_ipv6 : ipv6_q));
+            ) && (l1_upd_entries[i].ipv6 == (lpm_evac_start ? lpm_evac_ipv6 : ipv6_q)) &&
+            !(move_err && pending_q[i]);
       end
     end else if (pending_clear) begin
       pending_d[next_idx] = 1'b0;
@@ -427,12 +450,16 @@ module kc_upd_lpm_evac
         next.row[b] = new_row_q[b];
       end
     end
-    evac_lpm_l1_we               = (state_q == EV_ENTRY);
-    evac_lpm_l1_idx              = entry_idx_q;
-    evac_lpm_l1_entry            = entry_q;
-    evac_lpm_l1_entry.next_valid = 1'b1;
-    evac_lpm_l1_entry.next_tag   = lpm_evac_parity;
-    evac_lpm_l1_entry.nxt        = next;
+    evac_lpm_l1_we    = (state_q == EV_ENTRY) || (state_q == EV_UNDO);
+    evac_lpm_l1_idx   = entry_idx_q;
+    evac_lpm_l1_entry = entry_q;
+    if (undo_q) begin
+      evac_lpm_l1_entry.next_valid = 1'b0;
+    end else begin
+      evac_lpm_l1_entry.next_valid = 1'b1;
+      evac_lpm_l1_entry.next_tag   = lpm_evac_parity;
+      evac_lpm_l1_entry.nxt        = next;
+    end
   end
 
   // check pass counts
