@@ -212,6 +212,15 @@ module kc_upd_lpm_tb;
   bit evac_watch;
   kc_lpm_pivot_t evac_written[$];
 
+  // a stored codeword to corrupt between the passes of an evacuation, and the vrfs left without lookups
+  bit flip_armed;
+  bit flip_done;
+  bit flip_l2;
+  int flip_unit;
+  int flip_row;
+  int flip_slot;
+  bit flip_vrfs[bit [11:0]];
+
   // table words as written through the maintenance ports, for the count of live words after a settle
   kc_lpm_l2_row_t l2_shadow[L2_BANKS][L2_ROWS];
   kc_lpm_l3_row_t l3_shadow[L3_HALVES][L3_ROWS];
@@ -511,6 +520,9 @@ module kc_upd_lpm_tb;
       if (!r.ipv6 && ((r.vrf == poisoned_vrf) || (r.vrf == stuck_vrf))) begin
         r.vrf = r.vrf + 12'd1000;
       end
+      if (flip_vrfs.exists(r.vrf)) begin
+        r.vrf = r.vrf + 12'd1000;
+      end
       key.valid = 1'b1;
       key.ipv6  = r.ipv6;
       key.vrf   = r.vrf;
@@ -653,6 +665,37 @@ module kc_upd_lpm_tb;
           end
         end
       end
+    end
+  end
+
+  // two data bits of the chosen word flip in the ram once the check pass is over, before the move pass reads
+  // anything; the low data bits are a next hop in a route word and the default next hop in a pivot
+  task automatic flip_codeword();
+    int addr;
+    int base;
+    addr = flip_row / SUB_BANKS;
+    base = flip_slot * (flip_l2 ? kc_lpm_pkg::L2_PIVOT_CW_W : kc_lpm_pkg::L3_SLOT_CW_W);
+    case ({flip_l2, 2'(flip_unit), 1'(flip_row % SUB_BANKS)})
+      4'b0000: u_tmem.g_l3_half[0].u_bank.g_sub[0].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b0001: u_tmem.g_l3_half[0].u_bank.g_sub[1].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b0010: u_tmem.g_l3_half[1].u_bank.g_sub[0].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b0011: u_tmem.g_l3_half[1].u_bank.g_sub[1].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b1000: u_tmem.g_l2_bank[0].u_bank.g_sub[0].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b1001: u_tmem.g_l2_bank[0].u_bank.g_sub[1].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b1010: u_tmem.g_l2_bank[1].u_bank.g_sub[0].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b1011: u_tmem.g_l2_bank[1].u_bank.g_sub[1].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b1100: u_tmem.g_l2_bank[2].u_bank.g_sub[0].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b1101: u_tmem.g_l2_bank[2].u_bank.g_sub[1].u_sram.mem[addr][base+:2] ^= 2'b11;
+      4'b1110: u_tmem.g_l2_bank[3].u_bank.g_sub[0].u_sram.mem[addr][base+:2] ^= 2'b11;
+      default: u_tmem.g_l2_bank[3].u_bank.g_sub[1].u_sram.mem[addr][base+:2] ^= 2'b11;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (flip_armed && u_dut.evac_pick) begin
+      flip_codeword();
+      flip_armed <= 1'b0;
+      flip_done  <= 1'b1;
     end
   end
 
@@ -2256,8 +2299,139 @@ module kc_upd_lpm_tb;
     end
   endtask
 
+  // the l2 row and slot of a pivot in the current version of its entry
+  function automatic bit pivot_place(input pkey_t p, output int bank, output int row, output int slot);
+    for (int i = 0; i < L1_N; i++) begin
+      if (entry_visible(l1_upd_entries[i].state, l1_upd_entries[i].tag, epoch[0])) begin
+        for (int b = 0; b < L2_BANKS; b++) begin
+          if (l1_upd_entries[i].cur.row_valid[b]) begin
+            for (int s = 0; s < L2_PIVOTS; s++) begin
+              kc_lpm_pivot_t pv;
+              pv = l2_shadow[b][l1_upd_entries[i].cur.row[b]][s];
+              if (pv.valid && (make_pkey(p[83], int'(pv.len), pv.key) == p)) begin
+                bank = b;
+                row  = int'(l1_upd_entries[i].cur.row[b]);
+                slot = s;
+                return 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // a word of a bucket or row that the evacuation moves turns uncorrectable after the check pass has read it;
+  // the move pass finds it, and the command fails with the tables, the free maps and the split as before
+  task automatic case_evac_flip(input bit pivot);
+    bit ipv6;
+    bit [11:0] vrf;
+    bit [63:0] base;
+    pkey_t mine;
+    int target;
+    int row;
+    int written;
+    kc_rcode_e got;
+    bit got_change;
+    ipv6 = pivot;
+    vrf  = pivot ? 12'd611 : 12'd610;
+    base = pivot ? 64'h2610_0000_0000_0000 : 64'h0a61_0000_0000_0000;
+    flip_vrfs[vrf] = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      route(1, ipv6, vrf, ipv6 ? 48 : 24, base | (64'(i) << (ipv6 ? 16 : 40)), 16'h0a00 + 16'(i));
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+
+    // the pivot of the vrf whose bucket lies deepest inside its family's rows
+    row = -1;
+    foreach (pv_o[p]) begin
+      if ((p[83] == ipv6) && (p[75:64] == vrf) && (pv_o[p].bkt >= 0)) begin
+        if ((row < 0) || (ipv6 ? (pv_o[p].bkt / 2 < row) : (pv_o[p].bkt / 2 > row))) begin
+          row  = pv_o[p].bkt / 2;
+          mine = p;
+        end
+      end
+    end
+    target = ipv6 ? row + 1 : row;
+    if ((row < 0) || (split_expect(target) != RC_OK) || (evac_count(target) == 0)) begin
+      fail_count++;
+      $display("FAIL flip case %0d: no evacuation over a bucket of vrf %0d (row %0d, split %0d)", pivot, vrf,
+               row, split_model);
+      return;
+    end
+
+    flip_l2 = pivot;
+    if (pivot) begin
+      if (!pivot_place(mine, flip_unit, flip_row, flip_slot)) begin
+        fail_count++;
+        $display("FAIL flip case: pivot /%0d %h not found in the rows of its entry", pkey_len(mine), mine[75:0]);
+        return;
+      end
+    end else begin
+      flip_unit = pv_o[mine].bkt % 2;
+      flip_row  = row;
+      flip_slot = -1;
+      for (int s = 0; s < L3_SLOTS; s++) begin
+        if ((flip_slot < 0) && (l3_shadow[flip_unit][row][s].state == ST_VALID)) flip_slot = s;
+      end
+      if (flip_slot < 0) begin
+        fail_count++;
+        $display("FAIL flip case: bucket %0d holds no route word", pv_o[mine].bkt);
+        return;
+      end
+    end
+
+    flip_done  = 1'b0;
+    flip_armed = 1'b1;
+    evac_written.delete();
+    evac_watch = 1'b1;
+    send(OP_SET_SPLIT, 1'b0, '0, 0, '0, '0, target, got, got_change);
+    evac_watch = 1'b0;
+    flip_armed = 1'b0;
+    written = evac_written.size();
+    if (!flip_done || (written == 0)) begin
+      fail_count++;
+      $display("FAIL flip case %0d: the move pass did not run (flipped %0d, %0d pivot writes)", pivot, flip_done,
+               written);
+    end
+    if ((got != RC_UNCORRECTABLE) || got_change) begin
+      fail_count++;
+      $display("FAIL set_split %0d, %s uncorrectable in the move pass: code %s change %0d, want UNCORRECTABLE",
+               target, pivot ? "pivot" : "route word", got.name(), got_change);
+    end
+    if (int'(lpm_split) != split_model) begin
+      fail_count++;
+      $display("FAIL split register %0d after a failed evacuation, want %0d", lpm_split, split_model);
+    end
+
+    // the copies are freed and cleared, and no entry keeps a next version
+    while (!lpm_ctrl_settle_idle) @(negedge clk);
+    for (int i = 0; i < L1_N; i++) begin
+      if (l1_upd_entries[i].next_valid) begin
+        fail_count++;
+        $display("FAIL l1 entry %0d keeps a next version after a failed evacuation", i);
+      end
+    end
+    check_maps();
+    check_clean();
+    if (!pivot) poisoned[mine] = 1'b1;
+
+    // the check pass of the same move now meets the word
+    send(OP_SET_SPLIT, 1'b0, '0, 0, '0, '0, target, got, got_change);
+    if ((got != RC_UNCORRECTABLE) || got_change || (int'(lpm_split) != split_model)) begin
+      fail_count++;
+      $display("FAIL set_split %0d again: code %s change %0d split %0d", target, got.name(), got_change,
+               lpm_split);
+    end
+    wait_cycles(100);
+  endtask
+
   initial begin
     evac_watch = 1'b0;
+    flip_armed = 1'b0;
+    flip_done = 1'b0;
     lkp_run = 1'b0;
     fill_mode = 1'b0;
     trace = $test$plusargs("trace");
@@ -2307,6 +2481,19 @@ module kc_upd_lpm_tb;
 
     route1(1, 1, 12'd1, 16, 64'h2001_0000_0000_0000, 16'h0001);
     set_split(4096, split_expect(4096));
+
+    // the soft-error cases of the evacuation alone, on a table holding only their own routes
+    if ($test$plusargs("evac_flip_only")) begin
+      case_evac_flip(1'b0);
+      case_evac_flip(1'b1);
+      if (fail_count == 0) begin
+        $display("PASS kc_upd_lpm_tb evac_flip");
+      end else begin
+        $display("FAIL kc_upd_lpm_tb evac_flip: %0d failures", fail_count);
+        $fatal(1);
+      end
+      $finish;
+    end
     case_empty();
     if ($test$plusargs("empty_only")) $finish;
     case_defaults();
@@ -2322,6 +2509,8 @@ module kc_upd_lpm_tb;
     case_random(RANDOM_OPS);
     case_uncorrectable();
     case_evac();
+    case_evac_flip(1'b0);
+    case_evac_flip(1'b1);
     case_uncorrectable_log();
     case_uncorrectable_pivot();
 
