@@ -38,9 +38,10 @@ fails, says so, and the README's known-issues list carries it.
        bits, so lookups return a clean wrong entry.
      - high
      - Unchanged slots are written back corrected when correctable and as their raw codeword when uncorrectable.
-       Only the audit clears an uncorrectable slot.
+       Only the audit clears an uncorrectable slot. A copy to another row never takes an uncorrectable word.
      - ``tmem`` unit test (poison and write-back cases), ``ecc_inject``, ``ecc_neighbour`` (a correctable and an
-       uncorrectable neighbour through rewrite, settle and abort), ``ecc_txn``, ``audit_digest`` (the scrub).
+       uncorrectable neighbour through rewrite, settle and abort), ``ecc_txn``, ``audit_digest`` (the scrub),
+       ``dv/unit/upd_lpm`` (``case_evac_flip``, the copies of an evacuation, not run yet).
    * - DR-4
      - A sorted overflow array shifts entries, so settle and abort rewrite the wrong index and a lookup reads fields
        of a shifted rule. A reused stash entry has the same hazard.
@@ -175,9 +176,12 @@ fails, says so, and the README's known-issues list carries it.
        family, the L2 rows naming them are copied with the new pointers, and the L1 entries take the new rows in a
        commit of the move's own. The old buckets are freed at settle, and only then does the split move.
        ``TABLE_FULL`` with every table unchanged when the other rows cannot take the buckets. Inside an open
-       transaction the split still moves only over free rows.
+       transaction the split still moves only over free rows. A pivot or bucket slot that turns uncorrectable
+       between the two passes fails the command, and the move pass takes back its next versions and frees its
+       copies.
      - ``lpm_set_split`` (both seeds), ``lpm_set_split_churn`` (seed 1), ``dv/unit/upd_lpm`` (``case_evac``, 9
-       evacuations moving 41 buckets under lookups). ``lpm_split_evac`` fails and is listed, because it asks for
+       evacuations moving 41 buckets under lookups, and ``case_evac_flip``, a route word and a pivot made
+       uncorrectable between the passes, not run yet). ``lpm_split_evac`` fails and is listed, because it asks for
        more evacuating moves than its route set gives.
    * - CR-5
      - No full-design timing exists. Flat synthesis ran out of memory, the per-child run did not finish, and the ACL

@@ -167,8 +167,10 @@ Features and checks not finished for release 1.0:
 - The formal proofs do not cover the L1 longest-pivot select or the ACL overflow winner tree, which are checked
   against a linear scan in simulation only. SECDED correction and detection follow from a proof that the encoder and
   decoder equal a reference Hamming code, not from a direct proof over every error pattern.
-- `SET_SPLIT` inside an open transaction moves the split only over free rows. A slot that becomes uncorrectable
-  between the check and the move of an evacuation is copied as read and so re-encoded as clean data.
+- `SET_SPLIT` inside an open transaction moves the split only over free rows.
+- `case_evac_flip` in `dv/unit/upd_lpm`, which checks that `SET_SPLIT` fails with every table unchanged when a
+  pivot or route word turns uncorrectable between the check and the move pass of an evacuation, has not been run
+  yet, so that behaviour of the RTL is unverified.
 - Coverage is not in CI. Its only measurement on this release is partial (the unit testbenches and the first five
   top-level runs): 96.1 % of lines and 98.2 % of branches, and 55 of the 108 cover points hit. The cover points
   that the full list of runs leaves unhit are not known yet, and each must get a test or a written reason before
