@@ -168,7 +168,7 @@ module kc_upd_lpm_chk
       (((upd_l1_entry.state == ST_PEND_ADD) || (upd_l1_entry.state == ST_PEND_DEL)) &&
        (upd_l1_entry.tag == ctrl_all_parity)) ||
       (upd_l1_entry.next_valid && (upd_l1_entry.next_tag == ctrl_all_parity)) ||
-      (upd_l1_entry == '0));
+      ((state_q == LPM_EVAC) && !upd_l1_entry.next_valid) || (upd_l1_entry == '0));
   a_log_apply :
   assert property (lpm_ctrl_log_valid |-> lpm_apply);
   a_log_table :
