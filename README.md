@@ -169,8 +169,9 @@ Features and checks not finished for release 1.0:
   decoder equal a reference Hamming code, not from a direct proof over every error pattern.
 - `SET_SPLIT` inside an open transaction moves the split only over free rows.
 - `case_evac_flip` in `dv/unit/upd_lpm`, which checks that `SET_SPLIT` fails with every table unchanged when a
-  pivot or route word turns uncorrectable between the check and the move pass of an evacuation, has not been run
-  yet, so that behaviour of the RTL is unverified.
+  pivot or route word turns uncorrectable between the check and the move pass of an evacuation, has not passed a
+  run. Its only run, on an earlier testbench, found the expected outcome but stopped on a bound-checker assertion
+  and two testbench faults, which are fixed and not re-run.
 - Coverage is not in CI. Its only measurement on this release is partial (the unit testbenches and the first five
   top-level runs): 96.1 % of lines and 98.2 % of branches, and 55 of the 108 cover points hit. The cover points
   that the full list of runs leaves unhit are not known yet, and each must get a test or a written reason before
