@@ -22,7 +22,8 @@ $(ELAB_DIR)/$(1).ok: $(RTL_SRC)
 endef
 
 ELAB_SUBPARTS := $(foreach p,$(ELAB_DEEP),$(call elab_children,$(shell grep -m1 '/$(p)\.sv$$' $(RTL_F))))
-ELAB_UNITS    := $(TOP) $(ELAB_PARTS) $(ELAB_SUBPARTS)
+# the parts of the deep children take longest, so they start first
+ELAB_UNITS    := $(ELAB_SUBPARTS) $(ELAB_PARTS) $(TOP)
 
 ifneq ($(filter elab,$(MAKECMDGOALS))$(ELAB_INNER),)
 $(eval $(call elab_rule,$(TOP),$(ELAB_PARTS)))

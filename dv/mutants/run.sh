@@ -105,7 +105,13 @@ select_rows() {
     if (waiting) next
     if (scope == "all" || (scope == "unit" && unit) || (scope == "top" && !unit)) print $1 }' "$table"
 }
-select_rows |
+# rows whose testbench takes longest start first, so that no long row is left to run alone at the end
+slow_first() {
+  awk -F'\t' 'NR == FNR { want[$1] = 1; next } $1 in want {
+    w = ($8 ~ /^unit_upd_lpm/) ? 0 : ($8 ~ /^unit_upd_em/) ? 1 : ($8 ~ /^unit_upd_(audit|acl)/) ? 2 : 3
+    print w, $1 }' - "$table" | sort -k1,1n -s | awk '{ print $2 }'
+}
+select_rows | slow_first |
   xargs -P "$jobs" -I{} bash -c 'mutate_one "$0" "$1"' "$build" {} | sort >"$build/summary"
 
 killed=0
