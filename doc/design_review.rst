@@ -41,7 +41,7 @@ fails, says so, and the README's known-issues list carries it.
        Only the audit clears an uncorrectable slot. A copy to another row never takes an uncorrectable word.
      - ``tmem`` unit test (poison and write-back cases), ``ecc_inject``, ``ecc_neighbour`` (a correctable and an
        uncorrectable neighbour through rewrite, settle and abort), ``ecc_txn``, ``audit_digest`` (the scrub),
-       ``dv/unit/upd_lpm`` (``case_evac_flip``, the copies of an evacuation, not run yet).
+       ``dv/unit/upd_lpm`` (``case_evac_flip``, the copies of an evacuation).
    * - DR-4
      - A sorted overflow array shifts entries, so settle and abort rewrite the wrong index and a lookup reads fields
        of a shifted rule. A reused stash entry has the same hazard.
@@ -179,10 +179,10 @@ fails, says so, and the README's known-issues list carries it.
        transaction the split still moves only over free rows. A pivot or bucket slot that turns uncorrectable
        between the two passes fails the command, and the move pass takes back its next versions and frees its
        copies.
-     - ``lpm_set_split`` (both seeds), ``lpm_set_split_churn`` (seed 1), ``dv/unit/upd_lpm`` (``case_evac``, 9
+     - ``lpm_set_split`` and ``lpm_set_split_churn`` (both seeds), ``dv/unit/upd_lpm`` (``case_evac``, 9
        evacuations moving 41 buckets under lookups, and ``case_evac_flip``, a route word and a pivot made
-       uncorrectable between the passes, not run yet). ``lpm_split_evac`` (both seeds, a planted live bucket in the
-       way of each of its six moves).
+       uncorrectable between the passes, which the RTL before the mend answered ``OK``), ``lpm_split_evac`` (both
+       seeds, a planted live bucket in the way of each of its six moves).
    * - CR-5
      - No full-design timing exists. Flat synthesis ran out of memory, the per-child run did not finish, and the ACL
        lookup stayed in logic mapping for over an hour.
@@ -194,9 +194,10 @@ fails, says so, and the README's known-issues list carries it.
    * - CR-6
      - CI took 70 minutes on 8 cores, and one job waited 30 minutes for a known time-out.
      - high
-     - The simulators are built once, with coverage counters, so ``make coverage`` builds nothing. The fills and the
-       full update-rate run move to ``make targets`` with short forms in CI. ``make elab`` reads each child alone.
-       Cold code is compiled at ``-O0``.
+     - The fills, the full update-rate run, the three longest directed runs and the second seeds of the directed
+       tests move to ``make targets``, with short forms in CI. ``make ci`` runs lint beside the simulator builds and
+       elab and formal beside the simulations. ``make elab`` reads each child alone. Cold code is compiled at
+       ``-O0``, and the harness front end exits before its C++ is compiled.
      - ``.ci/run`` (time in the README).
    * - CR-7
      - A compaction hands the hit-bit move over before its row write. If that write waits for its port more than 22

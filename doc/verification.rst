@@ -18,8 +18,10 @@ known-issues list. A run that passes its wall-clock guard of 30 minutes is repor
 Continuous integration
 ----------------------
 
-CI runs ``make lint test elab formal mutants`` on a clean clone. The table says which build each check reads.
-``make coverage`` runs outside CI until every cover point is hit by a test or listed with its reason.
+CI runs ``make ci`` on a clean clone. It runs ``lint`` beside the simulator builds, then ``test`` with ``elab`` and
+``formal`` beside it at a lower priority, because the few longest runs leave most cores idle at the end, and then
+``mutants``. The table says which build each check reads. ``make coverage`` runs outside CI until every cover point
+is hit by a test or listed with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -73,6 +75,15 @@ checks.
    * - ``em_fill_top_72``, ``em_fill_top_144``, ``em_fill_top_mix``
      - The same at the top level under lookups in at least 75 % of cycles
      - ``em_random``, ``cuckoo_moves``
+   * - ``acl_fill_s1``, ``acl_fill_halving_s1``
+     - ACL rules held at the top level under lookups, 15 groups of 200 and one of 1,096, and halving group sizes
+     - ``unit_upd_acl`` (4,096 rules in the unequal 16-group layout), ``acl_layouts``, ``acl_groups``
+   * - ``rehash_traffic_s1``, ``rehash_traffic_s2``
+     - A 3,000-key fill with both ways rehashed under commands and lookups
+     - ``rehash_pause``, ``aging_rehash``, ``em_seeds``
+   * - The runs named ``*_s2`` and ``aging_commands_s1``
+     - Second seeds of the directed top-level tests, and the aging soak under back-to-back commands
+     - The same tests on seed 1, and ``unit_upd_scan`` for the scan's turns
 
 The model keeps the tables of every epoch still in the pipe as an undo log: the EM slots and stash, the LPM routes
 of each VRF and family, and the ACL rules with the place of each one. The LPM answer is the longest route of the
