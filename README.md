@@ -10,7 +10,7 @@ Every lookup engine and every maintenance function of the first release is in RT
 builder, exact match, ALPM, ACL, the result merge, multi-command transactions, idle aging with a guaranteed share of
 the maintenance ports, `AUDIT` with scrub, hit bits for the EM and ACL tables, and `SET_SPLIT` with evacuation of live
 buckets. What is not finished for release 1.0 is in [Known issues](#known-issues): the audit's clearing of
-uncorrectable ALPM words, the timing of most units, layout, and the RTL fills of most route sets.
+uncorrectable ALPM words, the timing of ten children and of the top, layout, and the RTL fills of most route sets.
 
 ## Block diagram
 
@@ -106,14 +106,15 @@ synthesis set-up and figures in [doc/physical.rst](doc/physical.rst) and the des
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys and, for `make model`, rumur.
 
 ```
-make lint test elab formal mutants
+make ci
 ```
 
-This is the command that CI runs (`.ci/run`). Outside CI:
+This is the command that CI runs (`.ci/run`). It runs `make lint` beside the simulator builds, then `make test`
+with `make elab` and `make formal` beside it at a lower priority, then `make mutants`. Outside CI:
 
 | target | runs |
 | --- | --- |
-| `make targets` | the runs that measure the targets (`dv/tests/cases/targets.list`): LPM fills of the unit testbench and the top level, the full update-rate run, the EM fills of the unit testbench and the top level |
+| `make targets` | the runs of `dv/tests/cases/targets.list`: the LPM fills of the unit testbench and the top level, the full update-rate run, the EM and ACL fills of the unit testbench and the top level, `rehash_traffic` on both seeds, the aging soak under commands, and the second seeds of the directed top-level tests |
 | `make coverage` | the cases of `make test` on simulators built with line, branch and cover-point counters, merged and reported against 90 % |
 | `make mutants-top` | the deliberate faults that only top-level tests catch, each with its own harness build |
 | `make mutants-pending` | the deliberate faults drawn but not yet run once (`dv/mutants/pending.tsv`) |
@@ -132,13 +133,13 @@ This is the command that CI runs (`.ci/run`). Outside CI:
 | LPM fill before the first failure, allocator model | 93.3 % to 105.4 % of nominal over 16 route sets | at least 85 % | `make alpm-policy` (model only, not the RTL) |
 | LPM fill before the first failure, RTL, IPv4 mix in one VRF | 135,896 routes, 103.7 % of nominal | at least 85 % | `make targets` (`lpm_fill_ipv4`), measured before two fixes of the previous release and not repeated |
 | 10,000 route updates under 75 % lookup load | 905,862 cycles (6,002 inserts and 3,998 deletes, every one answered `OK`, lookups accepted in 75.0 % of cycles) | within 4,000,000 cycles | `make targets` (`lpm_update_rate_full`), previous release; CI runs 2,000 commands against the same rate |
-| ACL rules held at the top level under lookups, 15 groups of 200 and one of 1,096 | 4,096, first refusal at rule 5,647 | 4,096 | `make test` (`acl_fill_s1`) |
-| ACL rules held at the top level under lookups, halving group sizes | 4,096 with no refusal | 4,096 | `make test` (`acl_fill_halving_s1`) |
+| ACL rules held at the top level under lookups, 15 groups of 200 and one of 1,096 | 4,096, first refusal at rule 5,647 | 4,096 | `make targets` (`acl_fill_s1`), run on this release before the change to the evacuation of `SET_SPLIT`, which no ACL path uses |
+| ACL rules held at the top level under lookups, halving group sizes | 4,096 with no refusal | 4,096 | `make targets` (`acl_fill_halving_s1`), run as the row above |
 | ACL rules held before the first failure, allocator model | 4,096 or more in every group layout (worst 4,621) | 4,096 | `make acl-placement` (placement model) |
-| setup slack at 2.5 ns, slow corner, and hold slack, fast corner, before placement | `kc_acl_lkp` +1,202 / +30.8 ps, `kc_keybld` +1,215 / +35.8 ps, `kc_em_lkp` +1,499 / +30.8 ps, `kc_em_stash` +1,531 / +47.1 ps, `kc_rst_sync` +1,884 / +34.3 ps; the other 17 children and the top not timed on this release | at least 0 | `make synth` (hierarchical mapping, five children completed), see `doc/physical.rst` |
+| setup slack at 2.5 ns, slow corner, and hold slack, fast corner, before placement | every one positive in the 12 children timed: `kc_hitmem` +680.5 / +35.6 ps (tightest setup), `kc_lpm_lkp` +815.4 / +30.8 ps, `kc_host_regs` +1,191.9 / +36.5 ps, `kc_acl_lkp` +1,201.9 / +30.8 ps, `kc_keybld` +1,340.0 / +35.5 ps, `kc_upd_scan` +1,429.2 / +35.2 ps, `kc_host_cmd` +1,437.5 / +50.9 ps, `kc_em_lkp` +1,519.8 / +30.8 ps, `kc_em_stash` +1,530.5 / +47.1 ps, `kc_acl_hit` +1,586.9 / +36.7 ps, `kc_resolve` +1,759.8 / +47.7 ps, `kc_rst_sync` +1,883.9 / +34.3 ps; the other ten children and the top not timed | at least 0 | `make synth-unit UNIT=name` for each child, see `doc/physical.rst` |
 | RAM macros at full size | 854 (368 `fakeram7_256x256`, 448 `fakeram7_64x256`, 6 `fakeram7_2048x39`, 17 `fakeregfile_128x64`, 15 `fakeregfile_64x64`) | every RAM over 4,096 bits | `make synth` (elaborated netlist), previous release |
-| line and branch coverage of the RTL | 96.1 % of lines, 98.2 % of branches, over the unit testbenches and the first 5 top-level runs; 55 of 108 cover points hit | 90 %, every cover point | `make coverage` (partial run, see Known issues) |
-| CI time, 8 cores | not measured in one run on this release (see Known issues) | about 30 minutes | `.ci/run` on a clean clone |
+| line and branch coverage of the RTL | not measured on this release; the previous release's partial run (unit testbenches and the first 5 top-level runs) gave 96.1 % of lines, 98.2 % of branches and 55 of 108 cover points hit | 90 %, every cover point | `make coverage` |
+| CI time, 8 cores | 83 minutes (5,004 s) on the release RTL; lint and builds 12 minutes, `make test` 22, `make mutants` 45 (see Known issues) | about 30 minutes | `.ci/run` on a clean clone |
 
 ## Known issues
 
@@ -147,43 +148,54 @@ Features and checks not finished for release 1.0:
 - The audit's clearing of an uncorrectable L2 pivot or L3 route slot, with the recompute of every default copied
   from it, is specified in `doc/interface.rst` (Clearing LPM words) but not built. The audit reports such words and
   leaves them as stored, so `audit_repair` fails. One uncorrectable pivot also blocks every later command in its L1
-  entry until it is rewritten.
-- Timing: only five of the 22 children of `kc_alpm` have been synthesized and timed with the current RTL, all with
-  positive setup and hold slack. The table memories, `kc_hitmem`, `kc_acl_ovf`, the ALPM lookup parts, the resolver,
-  every update engine and the top are not timed, so no update path and no path between children has been checked at
+  entry until it is rewritten, and every later `SET_SPLIT` that evacuates its family answers `UNCORRECTABLE`.
+- Timing: 12 of the 22 children of `kc_alpm` are synthesized and timed on this release, every one with positive
+  setup and hold slack before placement. `kc_tmem`, `kc_tmem_lpm`, `kc_tmem_acl`, `kc_lpm_l1`, `kc_acl_ovf`,
+  `kc_upd_audit`, `kc_upd_audit_mux`, `kc_upd_acl`, `kc_upd_ctrl` and `kc_upd_lpm` are not timed, and the top was
+  neither synthesized nor linked, so no update engine but the scan and no path between children has been checked at
   400 MHz. Full-width compares over flop arrays remain in the update engines (the ALPM search and L1-default sweep
   over all 512 L1 entries, the EM stash compare, the ACL row compare) and may need pipelining. The plan steps of the
   ALPM update engine (64-pivot image, route packing, anchor search, entry split and merge packing) are one cycle each.
-- Not run on this release: `make pnr`, the gate-level check from unknown state, `make targets` (the figures above
-  marked previous release or before the merge are older), the RTL fills of the IPv6, many-VRF, skewed, clustered and
-  churn route sets (model only), and the update rate on a table filled to 80 % of nominal.
+  The reset's recovery and removal are timed only by a layout run, and none has run.
+- Not run on this release: `make pnr`, the gate-level check from unknown state, the LPM and EM fills and the full
+  update-rate run of `make targets` (the figures above marked previous release or before the merge are older), the
+  RTL fills of the IPv6, many-VRF, skewed, clustered and churn route sets (model only), and the update rate on a
+  table filled to 80 % of nominal. The other runs of `make targets` were run once on this release, each on its own
+  and not as one `make targets`: `acl_fill_s1`, `acl_fill_halving_s1`, `rehash_traffic_s1`, `rehash_traffic_s2`,
+  `audit_live_counts_s2`, `audit_digest_s2`, `lpm_vrfs_s2` and `rehash_pause_s2` on the RTL before the change to the
+  evacuation of `SET_SPLIT`, and the rest on the release RTL. Every one passed.
 - Mutants: M19 and M41 are waived in `dv/mutants/waivers.tsv`, each with its reason. M56 (an extra iteration of
-  an overflow-array loop of `kc_acl_ovf`) survives `unit_acl_lkp` on its first run and has no test or equivalence
-  proof yet, so it is listed in `dv/mutants/known_survivors.tsv`. M11, M13, M18, M38 and M52 survive their tests and are proved equivalent by
-  the scripts in `dv/mutants/equiv`, M13 from the first result on, because the specification gives `res_tag` only
-  with a result. M37 is killed by `unit_upd_scan`. M08 plants no fault (its new text is its old text), so it is
-  not run and not counted, and M59 was drawn for the exact-match unit in its place. M51 to M56 have been run once,
-  and `unit_acl_lkp` kills M51, M53, M54 and M55. The other rows from M43 to M59 (except M46, whose line is gone) have not been run
-  once and wait in `dv/mutants/pending.tsv` outside CI (`make mutants-pending`). The top-level rows M01 to M03, M09
-  to M11, M13, M20 to M22 and M31 were last run in full on an earlier release, and M13's proof was run on a mutated
-  copy of its own. The unit scope of `make mutants` has not been timed on this release.
+  an overflow-array loop of `kc_acl_ovf`) survives `unit_acl_lkp` and has no test or equivalence proof yet (an
+  `equiv_simple` and `equiv_induct` proof of `kc_acl_ovf` alone ran past 30 minutes and is not committed), so it is
+  listed in `dv/mutants/known_survivors.tsv`. M11, M13, M18, M38 and M52 survive their tests and are proved
+  equivalent by the scripts in `dv/mutants/equiv`, M13 from the first result on, because the specification gives
+  `res_tag` only with a result. M13's proof has not yet been shown to fail on a real fault. M37 is killed by
+  `unit_upd_scan`. M08 plants no fault (its new text is its old text), so it is not run and not counted, and M59
+  was drawn for the exact-match unit in its place. M51 to M56 joined the unit scope after their first run. M43 to
+  M50 (except M46, whose line is gone), M57, M58 and M59 have not been run once and wait in
+  `dv/mutants/pending.tsv` outside CI (`make mutants-pending`). The top-level rows M01 to M03, M09 to M11, M13, M20
+  to M22 and M31 (`make mutants-top`) were last run in full on an earlier release.
 - The formal proofs do not cover the L1 longest-pivot select or the ACL overflow winner tree, which are checked
   against a linear scan in simulation only. SECDED correction and detection follow from a proof that the encoder and
   decoder equal a reference Hamming code, not from a direct proof over every error pattern.
 - `SET_SPLIT` inside an open transaction moves the split only over free rows.
-- `case_evac_flip` in `dv/unit/upd_lpm`, which checks that `SET_SPLIT` fails with every table unchanged when a
-  pivot or route word turns uncorrectable between the check and the move pass of an evacuation, has not passed a
-  run. Its only run, on an earlier testbench, found the expected outcome but stopped on a bound-checker assertion
-  and two testbench faults, which are fixed and not re-run.
-- Coverage is not in CI. Its only measurement on this release is partial (the unit testbenches and the first five
-  top-level runs): 96.1 % of lines and 98.2 % of branches, and 55 of the 108 cover points hit. The cover points
-  that the full list of runs leaves unhit are not known yet, and each must get a test or a written reason before
-  `make coverage` joins CI.
-- CI time: `.ci/run` was not completed in one run on this release. On 8 cores shared with other work, lint took 2.5
-  minutes, the simulator builds 15 minutes and the longest top-level runs 12 to 20 minutes each under a load average
-  of about 14, so the whole run is estimated at well over the 30 minutes aimed at. It was not tried on 2 cores.
-  `rehash_traffic` and the unit ALPM testbench are the longest runs, and the bound checkers added on this release
-  slow the harness by about a half.
+- The aging scan drops a row whose turn ends while its read is in flight, but `kc_upd_ctrl` holds commands and
+  rehash rows for the whole turn, so that drop is reached only in `dv/unit/upd_scan`, whose controller stand-in
+  starts other work early.
+- Coverage is not in CI and was not measured on this release: the harness build with coverage counters was stopped
+  by the machine running out of memory three times. A coverage build also runs up to three times slower than the
+  plain one (`unit_acl_lkp` 3.0 times, `unit_hitmem` 1.9 times), so `make test` keeps its own builds. The cover
+  points that the full list of runs leaves unhit are not known yet, and each must get a test or a written reason
+  before `make coverage` joins CI.
+- CI time: one clean-clone `.ci/run` of this release took 83 minutes on 8 cores, against the aim of about 30
+  (a few other runs were beside it at the lowest priority). Lint and the 12 simulator builds took 12 minutes and
+  `make test` 22 minutes, with `unit_upd_lpm` (593 s), `audit_live_counts_s1` (569 s) and `audit_digest_s1` (530 s)
+  the longest runs. Two reads of `make elab` (`kc_upd_lpm_emerge` and `kc_upd_lpm_esplit`, each about 20 minutes in
+  Yosys's `check` pass) ended 6 minutes after the tests, and `make mutants` took 45 minutes for 31 rows, the
+  last of them a `unit_upd_lpm` row that built and ran alone. Elab and the mutant runner were changed after that run
+  to start their slowest work first, which has not been timed. The harness simulates about 400 cycles a second
+  with its checkers, spread over about a hundred generated functions, so no one module dominates. A run on 2 cores,
+  not tried, is estimated at four times as long, past the 120-minute limit.
 - A rehash's placement cannot be predicted by the reference model, so from a `REHASH` until the next reset the
   top-level model checks the keys and results of every lookup but not where entries sit. Inside a transaction the
   model learns a chain's moved entries only from the receipt, so tests that run chains inside transactions can flag a
@@ -203,10 +215,6 @@ Features and checks not finished for release 1.0:
 Tests that fail and are listed in `dv/tests/cases/known_fail.list`:
 
 - `audit_repair_s1`: the audit's clearing of uncorrectable L2 and L3 words is not built.
-- `lpm_set_split_churn_s2` (in `make targets`): not yet run against the merged RTL. Seed 1 passes.
-- `aging_commands_s1` (in `make targets`): not yet run against the merged RTL. Before the scan's turns were merged it
-  showed no aging step under back-to-back commands; its run of about 890,000 cycles timed out on a loaded machine.
-- `chain_bound_max_s1`, `chain_no_victim_s1`: new directed cases for the cover points `c_chain_bound_max` (a chain
-  placed after exactly 64 moves) and `c_rollback_no_victim` (a chain stopped short of the bound by a 144-bit entry
-  with no eligible victim). They build and have not yet run, because no harness build with coverage counters
-  completed on this release.
+- `chain_bound_max_s1`: a new directed case for the cover point `c_chain_bound_max` (a chain placed after exactly 64
+  moves). Its own set-up search for such a chain ends after no displacement, so it fails before it checks the
+  block. Its twin `chain_no_victim_s1` (`c_rollback_no_victim`) passes.
