@@ -19,7 +19,7 @@ TB_SRC    := $(wildcard dv/tb/*.cpp) dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
-.PHONY: all ci ci-test ci-static lint test elab model mutants mutants-top mutants-pending mutants-draw alpm-policy targets lpm-fill-top clean
+.PHONY: all ci ci-static lint test elab model mutants mutants-top mutants-pending mutants-draw alpm-policy targets lpm-fill-top clean
 
 all: lint test elab
 
@@ -51,11 +51,8 @@ lint-format:
 # priority, because the longest runs leave cores idle, then the mutants on the whole machine
 ci:
 	@$(MAKE) --no-print-directory -j2 lint sims
-	@$(MAKE) --no-print-directory -j2 ci-test ci-static
+	@$(MAKE) --no-print-directory -j2 test ci-static
 	@$(MAKE) --no-print-directory mutants
-
-ci-test:
-	@$(MAKE) --no-print-directory test
 
 ci-static:
 	@nice -n 10 $(MAKE) --no-print-directory elab formal
