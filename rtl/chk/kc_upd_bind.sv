@@ -68,6 +68,8 @@ bind kc_upd_ctrl kc_upd_ctrl_chk #(
     .ctrl_em_start(em_start),
     .em_ctrl_log_valid(em_ctrl_log_valid),
     .em_ctrl_settle_idle(em_ctrl_settle_idle),
+    .lpm_ctrl_settle_idle(lpm_ctrl_settle_idle),
+    .acl_ctrl_settle_idle(acl_ctrl_settle_idle),
     .log_count(u_txn.log_count_q)
 );
 

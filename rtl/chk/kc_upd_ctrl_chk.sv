@@ -78,6 +78,8 @@ module kc_upd_ctrl_chk
     input logic                           ctrl_em_start,
     input logic                           em_ctrl_log_valid,
     input logic                           em_ctrl_settle_idle,
+    input logic                           lpm_ctrl_settle_idle,
+    input logic                           acl_ctrl_settle_idle,
     input logic [$clog2(LOG_DEPTH+1)-1:0] log_count
 );
 
@@ -245,9 +247,11 @@ module kc_upd_ctrl_chk
   assert property (ctrl_acl_start |-> acl_present && cmd_hold && ctrl_engine);
   a_log_space_stable :
   assert property (ctrl_run && $past(ctrl_run) |-> $stable(ctrl_all_log_space));
+  // the audit takes the table ports from the engines, so none of them may still be settling or clearing
   a_audit_start :
   assert property (ctrl_audit_start |-> audit_present && cmd_hold && ctrl_engine &&
-      !upd_host_txn_open && rehash_idle);
+      !upd_host_txn_open && rehash_idle && em_ctrl_settle_idle &&
+      (!lpm_present || lpm_ctrl_settle_idle) && (!acl_present || acl_ctrl_settle_idle));
   a_one_start :
   assert property ($onehot0({ctrl_em_start, ctrl_lpm_start, ctrl_acl_start, ctrl_audit_start}));
   a_log_in_command :

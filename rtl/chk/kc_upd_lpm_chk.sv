@@ -53,6 +53,7 @@ module kc_upd_lpm_chk
 );
 
   logic lpm_idle;
+  logic lpm_clear;
   logic lpm_apply;
   logic lpm_esplit;
   logic esplit_seen_q;
@@ -62,6 +63,8 @@ module kc_upd_lpm_chk
   logic vrf_cmd_write_ok;
 
   assign lpm_idle = (state_q == LPM_IDLE);
+  // the settle module runs while the engine is idle, and clears for a failed move pass in LPM_EVAC_CLEAR
+  assign lpm_clear = lpm_idle || (state_q == LPM_EVAC_CLEAR);
   assign lpm_apply = (state_q == LPM_APPLY) || (state_q == LPM_APPLY_WAIT) ||
       (state_q == LPM_APPLY_NEXT);
   assign lpm_esplit = (state_q == LPM_ESPLIT_OLD) || (state_q == LPM_ESPLIT_OLD_WAIT) ||
@@ -128,6 +131,9 @@ module kc_upd_lpm_chk
   assert property (lpm_ctrl_done |=> !lpm_ctrl_done && lpm_idle);
   a_change_ok :
   assert property (lpm_ctrl_done && lpm_ctrl_change |-> lpm_ctrl_code == RC_OK);
+  // a command answers only after the rows it freed are cleared
+  a_done_settled :
+  assert property (lpm_ctrl_done |-> lpm_ctrl_settle_idle);
   a_hdr_stable :
   assert property (!lpm_idle && !$past(
       lpm_idle
@@ -214,7 +220,7 @@ module kc_upd_lpm_chk
     // outside a command only the clearing of a freed row writes, and it writes the whole row empty
     a_write_apply :
     assert property (upd_tmem_l2_mnt_req[b] && upd_tmem_l2_mnt_write[b] |-> lpm_apply || lpm_esplit ||
-        (state_q == LPM_EVAC) || (lpm_idle && (upd_tmem_l2_mnt_wmask[b] == '1) && (upd_tmem_l2_mnt_wdata[b] == '0)));
+        (state_q == LPM_EVAC) || (lpm_clear && (upd_tmem_l2_mnt_wmask[b] == '1) && (upd_tmem_l2_mnt_wdata[b] == '0)));
   end
 
   for (genvar h = 0; h < L3_HALVES; h++) begin : g_l3
@@ -238,11 +244,15 @@ module kc_upd_lpm_chk
     assert property (wait_q |-> upd_tmem_l3_mnt_req[h] && (upd_tmem_l3_mnt_row[h] == row_q) &&
         (upd_tmem_l3_mnt_write[h] == write_q));
     a_write_cmd :
-    assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && !lpm_idle |->
+    assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && !lpm_clear |->
         (lpm_apply || (state_q == LPM_EVAC)) && l3_cmd_write_ok[h]);
     a_write_settle :
-    assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && lpm_idle |->
+    assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && lpm_clear |->
         l3_settle_write_ok[h]);
+    // a failed move pass leaves only clearing writes, every slot empty
+    a_write_evac_clear :
+    assert property (upd_tmem_l3_mnt_req[h] && (state_q == LPM_EVAC_CLEAR) |->
+        upd_tmem_l3_mnt_write[h] && (upd_tmem_l3_mnt_wmask[h] == '1) && (upd_tmem_l3_mnt_wdata[h] == '0));
   end
 
   a_vrf_req_hold :

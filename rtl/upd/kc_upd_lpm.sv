@@ -382,7 +382,9 @@ module kc_upd_lpm
       LPM_SPLIT_WAIT: begin
         if (alloc_ready) state_d = (alloc_split_ok || ctrl_lpm_txn_open) ? LPM_DONE : LPM_EVAC;
       end
-      LPM_EVAC: if (evac_done) state_d = LPM_DONE;
+      LPM_EVAC: if (evac_done) state_d = evac_change ? LPM_DONE : LPM_EVAC_CLEAR;
+      // rows and buckets freed by a failed move pass are cleared before the command answers
+      LPM_EVAC_CLEAR: if (lpm_ctrl_settle_idle) state_d = LPM_DONE;
       LPM_VRF_READ: if (ports_idle) state_d = LPM_VRF_PLAN;
       LPM_VRF_PLAN: state_d = plan_fail ? LPM_DONE : LPM_APPLY;
       LPM_L1_SEARCH: begin
@@ -700,7 +702,7 @@ module kc_upd_lpm
   assign evac_ipv6 = (split_target_q > split);
 
   // a failed move pass frees its copies through an abort of the free maps, which hold nothing else because no
-  // transaction is open, and the settle lanes then clear the freed rows
+  // transaction is open; the settle module clears the freed rows while the engine waits in LPM_EVAC_CLEAR
   assign maps_abort = ctrl_all_txn_abort || evac_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1237,7 +1239,7 @@ module kc_upd_lpm
   kc_upd_lpm_settle u_settle (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .lpm_settle_enable     (state_q == LPM_IDLE),
+      .lpm_settle_enable     ((state_q == LPM_IDLE) || (state_q == LPM_EVAC_CLEAR)),
       .ctrl_lpm_settle_valid (ctrl_lpm_settle_valid),
       .ctrl_all_settle_abort (ctrl_all_settle_abort),
       .ctrl_all_settle_row   (ctrl_all_settle_row),

@@ -15,6 +15,7 @@ package kc_upd_lpm_pkg;
     LPM_DECODE,
     LPM_SPLIT_WAIT,
     LPM_EVAC,
+    LPM_EVAC_CLEAR,
     LPM_VRF_READ,
     LPM_VRF_PLAN,
     LPM_L1_SEARCH,
