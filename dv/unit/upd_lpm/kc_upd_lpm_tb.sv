@@ -188,6 +188,7 @@ module kc_upd_lpm_tb;
   bit poisoned[pkey_t];
   bit inj_seen;
   bit force_vrf_pad;
+  bit back_to_back;
   int unsigned lookups_checked;
   int unsigned lookups_hit;
   int unsigned cmd_count;
@@ -1334,7 +1335,8 @@ module kc_upd_lpm_tb;
                       output kc_rcode_e code, output bit change);
     int space;
     int wait_count;
-    @(negedge clk);
+    // a back-to-back command is driven at once, so the engine sees it on the cycle after the last answer
+    if (!back_to_back) @(negedge clk);
     space = (log_space_force >= 0) ? log_space_force : (TXN_LOG_DEPTH - log_q.size());
     ctrl_all_hdr = '0;
     ctrl_all_hdr.opcode = op;
@@ -2395,7 +2397,25 @@ module kc_upd_lpm_tb;
     if (pivot) flip_v6_quiet = 1'b1;
     evac_written.delete();
     evac_watch = 1'b1;
-    send(OP_SET_SPLIT, 1'b0, '0, 0, '0, '0, target, got, got_change);
+    fork
+      send(OP_SET_SPLIT, 1'b0, '0, 0, '0, '0, target, got, got_change);
+      begin
+        // the copies are freed and cleared, and no entry keeps a next version, by the time the command answers
+        while (!lpm_ctrl_done) @(negedge clk);
+        if (!lpm_ctrl_settle_idle) begin
+          fail_count++;
+          $display("%0t FAIL set_split %0d answered with the settle busy", $time, target);
+        end
+        for (int i = 0; i < L1_N; i++) begin
+          if (l1_upd_entries[i].next_valid) begin
+            fail_count++;
+            $display("FAIL l1 entry %0d keeps a next version after a failed evacuation", i);
+          end
+        end
+        check_maps();
+        check_clean();
+      end
+    join
     evac_watch = 1'b0;
     flip_armed = 1'b0;
     written = evac_written.size();
@@ -2413,17 +2433,13 @@ module kc_upd_lpm_tb;
       $display("FAIL split register %0d after a failed evacuation, want %0d", lpm_split, split_model);
     end
 
-    // the copies are freed and cleared, and no entry keeps a next version
-    while (!lpm_ctrl_settle_idle) @(negedge clk);
-    for (int i = 0; i < L1_N; i++) begin
-      if (l1_upd_entries[i].next_valid) begin
-        fail_count++;
-        $display("FAIL l1 entry %0d keeps a next version after a failed evacuation", i);
-      end
-    end
-    check_maps();
-    check_clean();
     if (!pivot) poisoned[mine] = 1'b1;
+
+    // a route of a new vrf on the cycle after the answer takes the lowest free rows, among them the freed copies
+    back_to_back = 1'b1;
+    route(1, 1'b0, vrf + 12'd10, 24, base, 16'h0a80);
+    back_to_back = 1'b0;
+    commit();
 
     // the check pass of the same move now meets the word
     send(OP_SET_SPLIT, 1'b0, '0, 0, '0, '0, target, got, got_change);
@@ -2460,6 +2476,7 @@ module kc_upd_lpm_tb;
     stuck_vrf = 12'hfff;
     stuck_pending = 0;
     force_vrf_pad = 1'b0;
+    back_to_back = 1'b0;
     log_space_force = -1;
     txn_dirty = 1'b0;
     for (int r = 0; r < L3_ROWS; r++) begin
