@@ -227,6 +227,13 @@ module kc_upd_lpm_tb;
   kc_lpm_l3_row_t l3_shadow[L3_HALVES][L3_ROWS];
   int unsigned clean_checks;
 
+  // l1 and l2 writes of one watched command
+  bit cmd_watch;
+  int watch_l1_idx[$];
+  kc_lpm_l1_entry_t watch_l1_entry[$];
+  int watch_l2_bank[$];
+  int watch_l2_row[$];
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -638,6 +645,19 @@ module kc_upd_lpm_tb;
   always @(posedge clk) begin
     if (inj_taken) begin
       inj_seen <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_watch && upd_l1_we) begin
+      watch_l1_idx.push_back(int'(upd_l1_idx));
+      watch_l1_entry.push_back(upd_l1_entry);
+    end
+    for (int b = 0; b < L2_BANKS; b++) begin
+      if (cmd_watch && l2_req[b] && l2_gnt[b] && l2_write[b]) begin
+        watch_l2_bank.push_back(b);
+        watch_l2_row.push_back(int'(l2_row[b]));
+      end
     end
   end
 
@@ -2306,6 +2326,181 @@ module kc_upd_lpm_tb;
     end
   endtask
 
+  // an insert whose new vrf pivot splits a full entry, with a double-bit error in the first row the split writes;
+  // the insert meets the error when it starts again, and its failure must leave nothing pending
+  task automatic case_esplit_fail();
+    bit [11:0] base_vrf;
+    bit [11:0] vrf;
+    bit [63:0] addr;
+    pkey_t top;
+    pkey_t node;
+    pkey_t list[$];
+    bit saved_en[pkey_t];
+    int saved_splits;
+    bit split_found;
+    int old_idx;
+    int old_write;
+    int new_write;
+    kc_lpm_l1_ver_t written;
+    kc_lpm_l1_entry_t entries_before[L1_N];
+    logic [L2_BANKS-1:0][L2_ROWS-1:0] l2_free_before;
+    kc_rcode_e got;
+    bit got_change;
+    int changed;
+    int taken;
+    int released;
+
+    base_vrf = 12'h400;
+    addr = 64'h0a0a_0a00_0000_0000;
+
+    // 64 vrf pivots under the ipv4 entry of length 0
+    for (int i = 0; i < PIVOTS_PER_ENTRY; i++) begin
+      route(1, 1'b0, base_vrf + 12'(i), 24, addr, 16'h5000 + 16'(i));
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+    wait_cycles(20);
+
+    // set-up: a full committed entry, and a split that leaves the next vrf pivot in it
+    top = make_pkey(1'b0, 0, '0);
+    entry_pivots(top, list);
+    if (!en_o.exists(top) || (list.size() != PIVOTS_PER_ENTRY)) begin
+      fail_count++;
+      $display("FAIL esplit set-up: the ipv4 entry of length 0 holds %0d pivots, want %0d", list.size(),
+               PIVOTS_PER_ENTRY);
+      return;
+    end
+    old_idx = -1;
+    for (int i = 0; i < L1_N; i++) begin
+      if ((l1_upd_entries[i].state == ST_VALID) && !l1_upd_entries[i].ipv6 && (l1_upd_entries[i].len == '0)) begin
+        old_idx = i;
+      end
+    end
+    if ((old_idx < 0) || (l1_upd_entries[old_idx].cur.row_valid != '1) || l1_upd_entries[old_idx].next_valid) begin
+      fail_count++;
+      $display("FAIL esplit set-up: no committed ipv4 entry of length 0 with four rows (index %0d)", old_idx);
+      return;
+    end
+    vrf = base_vrf + 12'(PIVOTS_PER_ENTRY);
+    saved_en = en_o;
+    saved_splits = entry_splits;
+    split_found = predict_entry_split(top);
+    node = top;
+    foreach (en_o[e]) begin
+      if (!saved_en.exists(e)) node = e;
+    end
+    en_o = saved_en;
+    entry_splits = saved_splits;
+    if (!split_found || covers(node, 1'b0, {vrf, addr}, VRF_W)) begin
+      fail_count++;
+      $display("FAIL esplit set-up: split found %0d at /%0d %h, which must not cover vrf %0d", split_found,
+               pkey_len(node), node[75:0], vrf);
+      return;
+    end
+    if ((u_dut.u_alloc.l2_taken_q != '0) || (u_dut.u_alloc.l2_release_q != '0)) begin
+      fail_count++;
+      $display("FAIL esplit set-up: l2 rows taken or released with no transaction open");
+      return;
+    end
+    entries_before = l1_upd_entries;
+    l2_free_before = u_dut.u_alloc.l2_free_q;
+
+    // the insert, with the next l2 row write armed
+    @(negedge clk);
+    err_inj = '0;
+    err_inj.arm = 1'b1;
+    err_inj.table_id = TBL_L2;
+    err_inj.slot = 4'd0;
+    err_inj.double_bit = 1'b1;
+    err_inj.bit_a = 10'd5;
+    err_inj.bit_b = 10'd40;
+    inj_seen = 1'b0;
+    watch_l1_idx.delete();
+    watch_l1_entry.delete();
+    watch_l2_bank.delete();
+    watch_l2_row.delete();
+    cmd_watch = 1'b1;
+    send(OP_LPM_INSERT, 1'b0, vrf, 24, addr, 16'h5100, 0, got, got_change);
+    cmd_watch = 1'b0;
+    err_inj.arm = 1'b0;
+
+    // the split ran and its first row write took the error
+    if (!inj_seen) begin
+      fail_count++;
+      $display("FAIL esplit: the armed l2 error was not taken");
+    end
+    old_write = -1;
+    new_write = -1;
+    foreach (watch_l1_idx[i]) begin
+      if (watch_l1_idx[i] == old_idx) old_write = i;
+      if (!watch_l1_entry[i].ipv6 && (int'(watch_l1_entry[i].len) == pkey_len(node)) &&
+          (watch_l1_entry[i].key == node[75:0])) begin
+        new_write = i;
+      end
+    end
+    $display("esplit: answer %s change %0d, %0d l1 writes, %0d l2 row writes (first bank %0d row %0d), node /%0d %h",
+             got.name(), got_change, watch_l1_idx.size(), watch_l2_bank.size(),
+             (watch_l2_bank.size() != 0) ? watch_l2_bank[0] : -1, (watch_l2_row.size() != 0) ? watch_l2_row[0] : -1,
+             pkey_len(node), node[75:0]);
+    if ((old_write < 0) || (new_write < 0)) begin
+      fail_count++;
+      $display("FAIL esplit: the insert did not split entry %0d (old entry written %0d, new entry written %0d)",
+               old_idx, old_write >= 0, new_write >= 0);
+    end else begin
+      written = watch_l1_entry[old_write].next_valid ? watch_l1_entry[old_write].nxt :
+          watch_l1_entry[old_write].cur;
+      if ((watch_l2_bank.size() == 0) || !written.row_valid[watch_l2_bank[0]] ||
+          (int'(written.row[watch_l2_bank[0]]) != watch_l2_row[0])) begin
+        fail_count++;
+        $display("FAIL esplit: the first l2 row write is not a row of the old entry after the split");
+      end
+    end
+
+    if ((got != RC_UNCORRECTABLE) || got_change || (cmd_log_rows != 0)) begin
+      fail_count++;
+      $display("FAIL esplit insert v4 vrf=%0d /24: code %s change %0d, %0d log rows, want UNCORRECTABLE change 0",
+               vrf, got.name(), got_change, cmd_log_rows);
+    end
+
+    // nothing pending, with no commit or abort
+    changed = 0;
+    for (int i = 0; i < L1_N; i++) begin
+      if (l1_upd_entries[i] !== entries_before[i]) begin
+        changed++;
+        $display("FAIL esplit: l1 entry %0d /%0d %h changed: state %s to %s, next_valid %0d to %0d", i,
+                 l1_upd_entries[i].len, l1_upd_entries[i].key, entries_before[i].state.name(),
+                 l1_upd_entries[i].state.name(), entries_before[i].next_valid, l1_upd_entries[i].next_valid);
+      end
+    end
+    taken = 0;
+    released = 0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      for (int r = 0; r < L2_ROWS; r++) begin
+        if (u_dut.u_alloc.l2_taken_q[b][r]) begin
+          taken++;
+          $display("FAIL esplit: l2 bank %0d row %0d left taken", b, r);
+        end
+        if (u_dut.u_alloc.l2_release_q[b][r]) begin
+          released++;
+          $display("FAIL esplit: l2 bank %0d row %0d left released", b, r);
+        end
+      end
+    end
+    for (int h = 0; h < L3_HALVES; h++) begin
+      for (int r = 0; r < L3_ROWS; r++) begin
+        if (u_dut.u_alloc.l3_taken_q[h][r]) taken++;
+        if (u_dut.u_alloc.l3_release_q[h][r]) released++;
+      end
+    end
+    if ((changed != 0) || (taken != 0) || (released != 0) || (u_dut.u_alloc.l2_free_q != l2_free_before)) begin
+      fail_count++;
+      $display("FAIL esplit: the failed insert left %0d l1 entries changed, %0d rows taken, %0d released", changed,
+               taken, released);
+    end
+    check_maps();
+    wait_cycles(100);
+  endtask
+
   // the l2 row and slot of a pivot in the current version of its entry
   function automatic bit pivot_place(input pkey_t p, output int bank, output int row, output int slot);
     for (int i = 0; i < L1_N; i++) begin
@@ -2442,6 +2637,7 @@ module kc_upd_lpm_tb;
     flip_v6_quiet = 1'b0;
     lkp_run = 1'b0;
     fill_mode = 1'b0;
+    cmd_watch = 1'b0;
     trace = $test$plusargs("trace");
     epoch = '0;
     ctrl_lpm_start = 1'b0;
@@ -2489,6 +2685,17 @@ module kc_upd_lpm_tb;
 
     route1(1, 1, 12'd1, 16, 64'h2001_0000_0000_0000, 16'h0001);
     set_split(4096, split_expect(4096));
+
+    if ($test$plusargs("esplit_fail_only")) begin
+      case_esplit_fail();
+      if (fail_count == 0) begin
+        $display("PASS kc_upd_lpm_tb esplit_fail");
+      end else begin
+        $display("FAIL kc_upd_lpm_tb esplit_fail: %0d failures", fail_count);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     // the soft-error cases of the evacuation alone, on a table holding only their own routes
     if ($test$plusargs("evac_flip_only")) begin

@@ -149,6 +149,11 @@ Features and checks not finished for release 1.0:
   from it, is specified in `doc/interface.rst` (Clearing LPM words) but not built. The audit reports such words and
   leaves them as stored, so `audit_repair` fails. One uncorrectable pivot also blocks every later command in its L1
   entry until it is rewritten, and every later `SET_SPLIT` that evacuates its family answers `UNCORRECTABLE`.
+- An `LPM_INSERT` that splits its L1 entry and then fails when it starts again on the split entries answers with
+  no change, as the specification requires, but keeps the split. The old entry keeps its next version, the new entry
+  stays pending, and the L2 rows of the split stay taken and the old rows released, although no commit or abort
+  follows a failed command outside a transaction. `unit_upd_lpm_esplit_fail` reaches this with an uncorrectable
+  pivot injected into the first row the split writes.
 - Timing: 12 of the 22 children of `kc_alpm` are synthesized and timed on this release, every one with positive
   setup and hold slack before placement. `kc_tmem`, `kc_tmem_lpm`, `kc_tmem_acl`, `kc_lpm_l1`, `kc_acl_ovf`,
   `kc_upd_audit`, `kc_upd_audit_mux`, `kc_upd_acl`, `kc_upd_ctrl` and `kc_upd_lpm` are not timed, and the top was
@@ -218,3 +223,5 @@ Tests that fail and are listed in `dv/tests/cases/known_fail.list`:
 - `chain_bound_max_s1`: a new directed case for the cover point `c_chain_bound_max` (a chain placed after exactly 64
   moves). Its own set-up search for such a chain ends after no displacement, so it fails before it checks the
   block. Its twin `chain_no_victim_s1` (`c_rollback_no_victim`) passes.
+- `unit_upd_lpm_esplit_fail`: an insert whose entry split is followed by an `UNCORRECTABLE` failure leaves the
+  split pending, against the rule that a failed command changes nothing.
