@@ -152,8 +152,11 @@ Features and checks not finished for release 1.0:
 - An `LPM_INSERT` that splits its L1 entry and then fails when it starts again on the split entries answers with
   no change, as the specification requires, but keeps the split. The old entry keeps its next version, the new entry
   stays pending, and the L2 rows of the split stay taken and the old rows released, although no commit or abort
-  follows a failed command outside a transaction. `unit_upd_lpm_esplit_fail` reaches this with an uncorrectable
-  pivot injected into the first row the split writes.
+  follows a failed command outside a transaction. Read from the RTL and not simulated: the next commit of any
+  command makes the split current with the uncorrectable row, an `AUDIT` of L2 before it counts the moved pivots
+  twice, and a later `SET_SPLIT` that fails in its move pass frees the taken rows. `unit_upd_lpm_esplit_fail` reaches this with an uncorrectable pivot
+  injected into the first row the split writes. Only an uncorrectable word in a row the split has just written
+  leads here, because every other failure is found before the split writes.
 - Timing: 12 of the 22 children of `kc_alpm` are synthesized and timed on this release, every one with positive
   setup and hold slack before placement. `kc_tmem`, `kc_tmem_lpm`, `kc_tmem_acl`, `kc_lpm_l1`, `kc_acl_ovf`,
   `kc_upd_audit`, `kc_upd_audit_mux`, `kc_upd_acl`, `kc_upd_ctrl` and `kc_upd_lpm` are not timed, and the top was
@@ -211,7 +214,7 @@ Features and checks not finished for release 1.0:
   top-level aging tests check a looser bound than the specification's.
 - Rule IDs are unique only among rules with the same match. Two ACL rules with different matches and one rule ID can
   both win a tie, and the answer then names either.
-- `kc_upd_lpm.sv` (1,269 lines), `kc_upd_lpm_plan.sv` (680 lines) and `kc_upd_ctrl.sv` (634 lines) are longer than
+- `kc_upd_lpm.sv` (1,278 lines), `kc_upd_lpm_plan.sv` (680 lines) and `kc_upd_ctrl.sv` (634 lines) are longer than
   the house limit of about 600 lines.
 - The protocol models leave out the rehash cursor and generation bit, all-or-nothing transactions, chains of more
   than one move, 144-bit entries and L2 copy-on-write (see `doc/protocol.rst`).
