@@ -17,6 +17,8 @@ VERILATOR := verilator
 
 TB_SRC    := $(wildcard dv/tb/*.cpp) dv/model/kc_model.cpp
 TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
+# the harness build alone makes the table memories public for the test backdoor (dv/tb/tb_backdoor.h)
+TB_VLT    := dv/tb/harness.vlt
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
 .PHONY: all ci ci-static lint test elab model mutants mutants-top mutants-pending mutants-draw alpm-policy targets lpm-fill-top clean
@@ -60,11 +62,11 @@ ci-static:
 # top-level harness; its scheduler sees the whole flat design, so a combinational loop through several children
 # stops the build (make elab checks one child at a time). The front end holds over 3 GB, so it exits before the
 # C++ is compiled, and the compile joins this make's jobserver.
-$(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR)
+$(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(COVERAGE) --cc --exe -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Werror-UNOPTFLAT --top-module $(TOP) -Mdir $(BUILD)/tb -o V$(TOP) \
-	  -f $(RTL_F) -f $(CHK_F) \
+	  $(TB_VLT) -f $(RTL_F) -f $(CHK_F) \
 	  -CFLAGS "-std=c++17 -DVL_USER_FATAL -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  $(addprefix $(CURDIR)/,$(TB_SRC))
 	$(MAKE) -C $(BUILD)/tb -f V$(TOP).mk OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1 V$(TOP)

@@ -34,7 +34,8 @@ is hit by a test or listed with its reason.
        format check of every file. Every waiver is in ``rtl/lint.vlt`` or inline, with its reason.
    * - ``test``
      - One build of the top-level harness and one of each unit testbench. The harness build sees the whole flat
-       design, and a combinational loop (Verilator ``UNOPTFLAT``) stops it.
+       design, and a combinational loop (Verilator ``UNOPTFLAT``) stops it. It alone reads ``dv/tb/harness.vlt``,
+       which makes the table memories public for the harness's backdoor.
    * - ``elab``
      - Yosys with ``read_slang``. Every child of ``kc_alpm`` is read as its own top. The front end elaborates it
        as one flat module, because ``read_slang`` inlines every submodule unless it is given ``--keep-hierarchy``.
@@ -219,6 +220,14 @@ Top-level tests
      - An uncorrectable L3 slot under a route that is the default of a split pivot, and an uncorrectable L2 pivot,
        each cleared by a scrubbing audit. The route set then lacks the lost routes, no lookup forwards through a
        copied default, and both families take the routes again.
+   * - ``lpm_evac_audit``
+     - ``SET_SPLIT`` over eight live IPv6 buckets whose move pass reads the last bucket's route word as uncorrectable
+       after it has copied the others (two bits flipped through the harness's L3 backdoor,
+       ``dv/tb/tb_backdoor.h``, at the first copy write). The command must answer ``UNCORRECTABLE`` with the epoch
+       and split unchanged and the copy rows empty when its receipt shows. Two check-only L3 audits of the copy rows
+       queued right behind it, and a later audit, must count the model's routes there (none), and a later route
+       change must be answered, each within 20,000 cycles. Four rounds with random gaps, command timing and lookups
+       in half the cycles, then the same move with every word whole, after which the vacated rows audit empty.
 
 Planned tests
 -------------

@@ -91,6 +91,8 @@ class Env {
   uint64_t cycle() const { return clock_.cycle(); }
   const ClockReset& clock() const { return clock_; }
   const Vkc_alpm& top() const { return *top_; }
+  // the block itself, for a test's memory backdoor (tb_backdoor.h) only
+  Vkc_alpm* dut() { return top_.get(); }
   void set_cycle_budget(uint64_t cycles) { budget_ = cycles; }
   void set_watchdog(uint64_t cycles) { watchdog_ = cycles; }
 
