@@ -82,8 +82,8 @@ checks.
    * - ``rehash_traffic_s1``, ``rehash_traffic_s2``
      - A 3,000-key fill with both ways rehashed under commands and lookups
      - ``rehash_pause``, ``aging_rehash``, ``em_seeds``
-   * - The runs named ``*_s2`` and ``aging_commands_s1``
-     - Second seeds of the directed top-level tests, and the aging soak under back-to-back commands
+   * - The runs named ``*_s2`` to ``*_s5`` and ``aging_commands_s1``
+     - Further seeds of the directed top-level tests, and the aging soak under back-to-back commands
      - The same tests on seed 1, and ``unit_upd_scan`` for the scan's turns
 
 The model keeps the tables of every epoch still in the pipe as an undo log: the EM slots and stash, the LPM routes
