@@ -78,9 +78,8 @@ module kc_cover
     logic em_fallback;
   } cover_lkp_t;
 
-  cover_lkp_t                cover_lkp_line    [ResDelay];
+  cover_lkp_t                cover_lkp_line        [ResDelay];
   cover_lkp_t                cover_lkp_out;
-  logic                      checking_q;
   kc_acl_disp_e              cover_acl_disp;
   logic                      cover_acl_deny;
   logic                      cover_acl_trap;
@@ -102,11 +101,24 @@ module kc_cover
   logic                      cover_mnt_err_vrf;
   logic                      cover_mnt_err_acl;
 
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                      chk_reset_seen = 1'b0;
+  logic                      checking_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checking_q <= 1'b0;
     end else begin
-      checking_q <= 1'b1;
+      checking_q <= chk_reset_seen;
     end
   end
 

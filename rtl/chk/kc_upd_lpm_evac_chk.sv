@@ -46,7 +46,19 @@ module kc_upd_lpm_evac_chk
   logic                busy_q;
   logic [    L1_N-1:0] next_valid_now;
 
-  assign reset_active = !rst_n;
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic                chk_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
+  assign reset_active = !rst_n || !chk_reset_seen;
   assign take_row = evac_alloc_l3_take_bkt[L3_BKT_W-1:1];
   assign take_side_ok = ipv6_q ? ((take_row >= hi_q) && !evac_alloc_l3_take_bkt[0]) : (take_row < lo_q);
   assign write_side_ok = ipv6_q ? (evac_lpm_l3_row >= hi_q) : (evac_lpm_l3_row < lo_q);

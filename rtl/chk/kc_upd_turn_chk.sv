@@ -16,7 +16,19 @@ module kc_upd_turn_chk (
 
   logic reset_active;
 
-  assign reset_active = !rst_n;
+  // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
+  // that powers up low gives these flops no reset edge in simulation
+  /* verilator lint_off PROCASSINIT */
+  logic chk_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reset_seen <= 1'b1;
+    end
+  end
+
+  assign reset_active = !rst_n || !chk_reset_seen;
 
   default clocking @(posedge clk);
   endclocking
