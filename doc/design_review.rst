@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, each working concrete cases through it
 step by step. Every fault they could show is listed here with its fix and the test or run that covers it. A second
 review of the plan added the cases R2-1 to R2-5, and the allocator and placement models added CR-1 and CR-2. A review
-of the code after the fourth landing added CR-4 to CR-13. A row whose test is not written yet, or whose test still
-fails, says so, and the README's known-issues list carries it.
+of the code after the fourth landing added CR-4 to CR-13, and a review of the paths that free ALPM rows added CR-14. A
+row whose test is not written yet, or whose test still fails, says so, and the README's known-issues list carries it.
 
 .. list-table::
    :header-rows: 1
@@ -178,11 +178,13 @@ fails, says so, and the README's known-issues list carries it.
        ``TABLE_FULL`` with every table unchanged when the other rows cannot take the buckets. Inside an open
        transaction the split still moves only over free rows. A pivot or bucket slot that turns uncorrectable
        between the two passes fails the command, and the move pass takes back its next versions and frees its
-       copies.
+       copies, which are written empty before the command answers.
      - ``lpm_set_split`` and ``lpm_set_split_churn`` (both seeds), ``dv/unit/upd_lpm`` (``case_evac``, 9
        evacuations moving 41 buckets under lookups, and ``case_evac_flip``, a route word and a pivot made
-       uncorrectable between the passes, which the RTL before the mend answered ``OK``), ``lpm_split_evac`` (both
-       seeds, a planted live bucket in the way of each of its six moves).
+       uncorrectable between the passes, which the RTL before the mend answered ``OK``, with the tables checked in
+       the cycle of the answer), ``lpm_split_evac`` (both seeds, a planted live bucket in the way of each of its six
+       moves), ``lpm_evac_audit`` (a move pass that fails after seven copies, with audits of the copy rows queued
+       behind it).
    * - CR-5
      - No full-design timing exists. Flat synthesis ran out of memory, the per-child run did not finish, and the ACL
        lookup stayed in logic mapping for over an hour.
@@ -247,3 +249,10 @@ fails, says so, and the README's known-issues list carries it.
      - medium
      - The find scans 16 entries a cycle.
      - ``dv/unit/upd_acl``, ``acl_groups``, ``acl_random``, ``acl_layouts``.
+   * - CR-14
+     - An ``LPM_INSERT`` splits its full L1 entry, and the first L2 row the split writes turns uncorrectable. The
+       insert starts again on the split entries, fails with ``UNCORRECTABLE`` and no change, and nothing commits or
+       aborts the split. The next commit of any command makes it current.
+     - high
+     - None yet. The split must be taken back like a failed evacuation's copies.
+     - ``unit_upd_lpm_esplit_fail``, which fails and is listed in ``known_fail.list``.
