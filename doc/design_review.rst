@@ -236,7 +236,8 @@ row whose test is not written yet, or whose test still fails, says so, and the R
      - low
      - Every checker arms its assertions only after a reset it has seen, and the harness checks assertions from the
        first edge.
-     - ``em_basic``, ``reset_first_cycle`` and ``reset_mid_traffic`` with ``+verilator+seed+1`` to ``4``.
+     - ``em_basic``, ``reset_first_cycle`` and ``reset_mid_traffic`` with ``+verilator+seed+1`` to ``4``, and
+       ``em_basic`` and ``lpm_evac_audit`` with ``+verilator+seed+6`` and ``7``.
    * - CR-12
      - The heavy-path walk is written twice, the ``kc_hitmem`` checker bind three times, and four files pass 600
        lines.
