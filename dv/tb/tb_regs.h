@@ -124,6 +124,13 @@ constexpr int kCodes = KC_RC_N;
 
 }  // namespace rc
 
+inline const char* code_name(uint8_t code) {
+  static const char* const names[rc::kCodes] = {"OK",            "TABLE_FULL", "CHAIN_TOO_LONG",
+                                                "UNSUPPORTED_MASK", "NOT_FOUND",  "UNCORRECTABLE",
+                                                "ABORTED",       "TXN_TOO_LARGE", "BAD_COMMAND"};
+  return code < rc::kCodes ? names[code] : "unknown";
+}
+
 namespace op {
 
 constexpr uint8_t kBegin = KC_OP_BEGIN;

@@ -25,12 +25,6 @@ bool covers(const kc::Route& route, uint64_t address) {
   return ((address & family_mask(route.ipv6)) >> shift) == (route.address >> shift);
 }
 
-const char* code_name(uint8_t code) {
-  static const char* names[] = {"OK",        "TABLE_FULL", "CHAIN_TOO_LONG", "UNSUPPORTED_MASK", "NOT_FOUND",
-                                "UNCORRECTABLE", "ABORTED", "TXN_TOO_LARGE", "BAD_COMMAND"};
-  return code < 9 ? names[code] : "unknown";
-}
-
 std::string route_text(const kc::Route& r) {
   if (r.ipv6)
     return format("vrf 0x%03x %016llx/%d", r.vrf, (unsigned long long)r.address, r.length);

@@ -28,12 +28,6 @@ constexpr int kRounds = 4;
 // cycles from sending a command to its receipt before the test calls it hung
 constexpr uint64_t kReceiptBound = 20000;
 
-const char* code_name(uint8_t code) {
-  static const char* names[] = {"OK",        "TABLE_FULL", "CHAIN_TOO_LONG", "UNSUPPORTED_MASK", "NOT_FOUND",
-                                "UNCORRECTABLE", "ABORTED", "TXN_TOO_LARGE", "BAD_COMMAND"};
-  return code < 9 ? names[code] : "unknown";
-}
-
 // rows of first..last with a word in either half
 std::vector<int> used_rows(const L3Backdoor& memory, int first, int last) {
   std::vector<int> rows;
