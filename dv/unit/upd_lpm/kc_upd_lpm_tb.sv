@@ -1345,6 +1345,18 @@ module kc_upd_lpm_tb;
     end
   endfunction
 
+  // the next row write of the table takes a double-bit error in one slot
+  task automatic arm_double_error(input kc_table_e table_id, input int slot, input int bit_a, input int bit_b);
+    err_inj = '0;
+    err_inj.arm = 1'b1;
+    err_inj.table_id = table_id;
+    err_inj.slot = 4'(slot);
+    err_inj.double_bit = 1'b1;
+    err_inj.bit_a = 10'(bit_a);
+    err_inj.bit_b = 10'(bit_b);
+    inj_seen = 1'b0;
+  endtask
+
   // controller model
   task automatic wait_cycles(input int n);
     repeat (n) @(negedge clk);
@@ -2173,14 +2185,7 @@ module kc_upd_lpm_tb;
     wait_cycles(LKP_DEPTH + 4);
     route1(1, 0, poisoned_vrf, 20, 64'h0d0d_0000_0000_0000, 16'h0700);
     @(negedge clk);
-    err_inj = '0;
-    err_inj.arm = 1'b1;
-    err_inj.table_id = TBL_L3;
-    err_inj.slot = 4'd15;
-    err_inj.double_bit = 1'b1;
-    err_inj.bit_a = 10'd3;
-    err_inj.bit_b = 10'd9;
-    inj_seen = 1'b0;
+    arm_double_error(TBL_L3, 15, 3, 9);
     route(1, 0, poisoned_vrf, 22, 64'h0d0d_0400_0000_0000, 16'h0701);
     err_inj.arm = 1'b0;
     if (!inj_seen) begin
@@ -2271,14 +2276,7 @@ module kc_upd_lpm_tb;
     route1(1, 0, stuck_vrf, 16, 64'h0e0e_0000_0000_0000, 16'h0800);
     route(1, 0, stuck_vrf, 24, 64'h0e0e_0100_0000_0000, 16'h0801);
     @(negedge clk);
-    err_inj = '0;
-    err_inj.arm = 1'b1;
-    err_inj.table_id = TBL_L3;
-    err_inj.slot = 4'd1;
-    err_inj.double_bit = 1'b1;
-    err_inj.bit_a = 10'd20;
-    err_inj.bit_b = 10'd27;
-    inj_seen = 1'b0;
+    arm_double_error(TBL_L3, 1, 20, 27);
     route(1, 0, stuck_vrf, 24, 64'h0e0e_0200_0000_0000, 16'h0802);
     err_inj.arm = 1'b0;
     if (!inj_seen) begin
@@ -2306,14 +2304,7 @@ module kc_upd_lpm_tb;
     lkp_run = 1'b0;
     wait_cycles(LKP_DEPTH + 8);
     @(negedge clk);
-    err_inj = '0;
-    err_inj.arm = 1'b1;
-    err_inj.table_id = TBL_L2;
-    err_inj.slot = 4'd0;
-    err_inj.double_bit = 1'b1;
-    err_inj.bit_a = 10'd5;
-    err_inj.bit_b = 10'd40;
-    inj_seen = 1'b0;
+    arm_double_error(TBL_L2, 0, 5, 40);
     route1(1, 0, 12'd170, 16, 64'h0f0f_0000_0000_0000, 16'h0900);
     err_inj.arm = 1'b0;
     if (!inj_seen) begin
@@ -2409,14 +2400,7 @@ module kc_upd_lpm_tb;
 
     // the insert, with the next l2 row write armed
     @(negedge clk);
-    err_inj = '0;
-    err_inj.arm = 1'b1;
-    err_inj.table_id = TBL_L2;
-    err_inj.slot = 4'd0;
-    err_inj.double_bit = 1'b1;
-    err_inj.bit_a = 10'd5;
-    err_inj.bit_b = 10'd40;
-    inj_seen = 1'b0;
+    arm_double_error(TBL_L2, 0, 5, 40);
     watch_l1_idx.delete();
     watch_l1_entry.delete();
     watch_l2_bank.delete();
