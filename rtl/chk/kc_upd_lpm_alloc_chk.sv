@@ -10,6 +10,9 @@ module kc_upd_lpm_alloc_chk
     input logic                     lpm_alloc_l2_release,
     input logic [L2_BANK_IDX_W-1:0] lpm_alloc_l2_release_bank,
     input logic [     L2_ROW_W-1:0] lpm_alloc_l2_release_row,
+    input logic                     lpm_alloc_l2_restore,
+    input logic [L2_BANK_IDX_W-1:0] lpm_alloc_l2_restore_bank,
+    input logic [     L2_ROW_W-1:0] lpm_alloc_l2_restore_row,
     input logic                     lpm_alloc_l3_take,
     input logic [     L3_BKT_W-1:0] lpm_alloc_l3_take_bkt,
     input logic                     lpm_alloc_l3_take_ipv6,
@@ -60,6 +63,11 @@ module kc_upd_lpm_alloc_chk
   assert property (lpm_alloc_l2_release |->
       !l2_free_q[lpm_alloc_l2_release_bank][lpm_alloc_l2_release_row] &&
       !l2_release_q[lpm_alloc_l2_release_bank][lpm_alloc_l2_release_row]);
+  a_l2_restore_released :
+  assert property (lpm_alloc_l2_restore |->
+      l2_release_q[lpm_alloc_l2_restore_bank][lpm_alloc_l2_restore_row]);
+  a_l2_restore_alone :
+  assert property (lpm_alloc_l2_restore |-> !lpm_alloc_l2_take && !lpm_alloc_l2_release);
   a_l2_take_release_apart :
   assert property (lpm_alloc_l2_take && lpm_alloc_l2_release |->
       lpm_alloc_l2_take_row != lpm_alloc_l2_release_row);
@@ -74,6 +82,6 @@ module kc_upd_lpm_alloc_chk
   assert property (lpm_alloc_split_we |-> lpm_alloc_split_target <= L3_ROW_W'(L3_ROWS));
   a_no_take_at_end :
   assert property (ctrl_all_txn_settle || ctrl_all_txn_abort |->
-      !lpm_alloc_l2_take && !lpm_alloc_l3_take && !lpm_alloc_l2_release);
+      !lpm_alloc_l2_take && !lpm_alloc_l3_take && !lpm_alloc_l2_release && !lpm_alloc_l2_restore);
 
 endmodule

@@ -57,19 +57,21 @@ module kc_upd_lpm_chk
   logic lpm_apply;
   logic lpm_esplit;
   logic esplit_seen_q;
+  logic lpm_unsplit_seen_q;
   logic reset_active;
   logic [L3_HALVES-1:0] l3_cmd_write_ok;
   logic [L3_HALVES-1:0] l3_settle_write_ok;
   logic vrf_cmd_write_ok;
 
   assign lpm_idle = (state_q == LPM_IDLE);
-  // the settle module runs while the engine is idle, and clears for a failed move pass in LPM_EVAC_CLEAR
-  assign lpm_clear = lpm_idle || (state_q == LPM_EVAC_CLEAR);
+  // the settle module runs while the engine is idle, and clears for a failed command in LPM_CLEAR
+  assign lpm_clear = lpm_idle || (state_q == LPM_CLEAR);
   assign lpm_apply = (state_q == LPM_APPLY) || (state_q == LPM_APPLY_WAIT) ||
       (state_q == LPM_APPLY_NEXT);
   assign lpm_esplit = (state_q == LPM_ESPLIT_OLD) || (state_q == LPM_ESPLIT_OLD_WAIT) ||
       (state_q == LPM_ESPLIT_NEW) || (state_q == LPM_ESPLIT_NEW_WAIT) || (state_q == LPM_EMERGE_PARENT) ||
-      (state_q == LPM_EMERGE_CHILD) || (state_q == LPM_EMERGE_WAIT);
+      (state_q == LPM_EMERGE_CHILD) || (state_q == LPM_EMERGE_WAIT) || (state_q == LPM_UNSPLIT_OLD) ||
+      (state_q == LPM_UNSPLIT_NEW) || (state_q == LPM_UNSPLIT_WAIT);
 
   // only a reset seen by the checker arms it. the power-up values count, because a reset synchronizer
   // that powers up low gives these flops no reset edge in simulation
@@ -149,7 +151,7 @@ module kc_upd_lpm_chk
   a_l1_write_apply :
   assert property (upd_l1_we |-> lpm_apply || (state_q == LPM_ESPLIT_OLD) ||
       (state_q == LPM_ESPLIT_NEW) || (state_q == LPM_EMERGE_PARENT) || (state_q == LPM_EMERGE_CHILD) ||
-      (state_q == LPM_EVAC));
+      (state_q == LPM_EVAC) || (state_q == LPM_UNSPLIT_OLD) || (state_q == LPM_UNSPLIT_NEW));
   a_l1_write_emerge_child :
   assert property ((state_q == LPM_EMERGE_CHILD) |-> upd_l1_we &&
       ((upd_l1_entry.state == ST_PEND_DEL) || (upd_l1_entry == '0)));
@@ -159,22 +161,40 @@ module kc_upd_lpm_chk
   // an insert splits at most one entry, because both halves then have room for its pivot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      esplit_seen_q <= 1'b0;
+      esplit_seen_q      <= 1'b0;
+      lpm_unsplit_seen_q <= 1'b0;
     end else if (ctrl_lpm_start) begin
-      esplit_seen_q <= 1'b0;
-    end else if (state_q == LPM_ESPLIT_OLD) begin
-      esplit_seen_q <= 1'b1;
+      esplit_seen_q      <= 1'b0;
+      lpm_unsplit_seen_q <= 1'b0;
+    end else begin
+      if (state_q == LPM_ESPLIT_OLD) begin
+        esplit_seen_q <= 1'b1;
+      end
+      if (state_q == LPM_UNSPLIT_OLD) begin
+        lpm_unsplit_seen_q <= 1'b1;
+      end
     end
   end
 
   a_esplit_once :
   assert property ((state_q == LPM_ESPLIT_OLD) |-> !esplit_seen_q);
+
+  // a split is taken back only by the insert that made it, after that insert failed, and the new entry is freed
+  a_unsplit_after_split :
+  assert property ((state_q == LPM_UNSPLIT_OLD) |-> esplit_seen_q && (lpm_ctrl_code != RC_OK) &&
+      !lpm_ctrl_change);
+  a_unsplit_once :
+  assert property ((state_q == LPM_UNSPLIT_OLD) |=> (state_q == LPM_UNSPLIT_NEW) && upd_l1_we &&
+      (upd_l1_entry == '0));
+  a_unsplit_answer :
+  assert property (lpm_ctrl_done && lpm_unsplit_seen_q |-> (lpm_ctrl_code != RC_OK) && !lpm_ctrl_change);
   a_l1_write_tag :
   assert property (upd_l1_we |->
       (((upd_l1_entry.state == ST_PEND_ADD) || (upd_l1_entry.state == ST_PEND_DEL)) &&
        (upd_l1_entry.tag == ctrl_all_parity)) ||
       (upd_l1_entry.next_valid && (upd_l1_entry.next_tag == ctrl_all_parity)) ||
-      ((state_q == LPM_EVAC) && !upd_l1_entry.next_valid) || (upd_l1_entry == '0));
+      ((state_q == LPM_EVAC) && !upd_l1_entry.next_valid) || (state_q == LPM_UNSPLIT_OLD) ||
+      (upd_l1_entry == '0));
   a_log_apply :
   assert property (lpm_ctrl_log_valid |-> lpm_apply);
   a_log_table :
@@ -249,9 +269,9 @@ module kc_upd_lpm_chk
     a_write_settle :
     assert property (upd_tmem_l3_mnt_req[h] && upd_tmem_l3_mnt_write[h] && lpm_clear |->
         l3_settle_write_ok[h]);
-    // a failed move pass leaves only clearing writes, every slot empty
-    a_write_evac_clear :
-    assert property (upd_tmem_l3_mnt_req[h] && (state_q == LPM_EVAC_CLEAR) |->
+    // a failed command leaves only clearing writes, every slot empty
+    a_write_clear :
+    assert property (upd_tmem_l3_mnt_req[h] && (state_q == LPM_CLEAR) |->
         upd_tmem_l3_mnt_write[h] && (upd_tmem_l3_mnt_wmask[h] == '1) && (upd_tmem_l3_mnt_wdata[h] == '0));
   end
 

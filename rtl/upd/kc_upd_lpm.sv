@@ -275,6 +275,14 @@ module kc_upd_lpm
   logic               [     L2_ROW_W-1:0]                    esplit_l2_release_row;
   logic                                                      esplit_old;
   logic                                                      esplit_new;
+  logic                                                      esplit_made_q;
+  logic                                                      unsplit_old;
+  logic                                                      unsplit_new;
+  logic                                                      unsplit_drop;
+  logic                                                      esplit_l2_restore;
+  logic               [L2_BANK_IDX_W-1:0]                    esplit_l2_restore_bank;
+  logic               [     L2_ROW_W-1:0]                    esplit_l2_restore_row;
+  kc_upd_lpm_state_e                                         fail_next;
   kc_lpm_full_key_t                                          esplit_target_key;
   logic               [LPM_KEY_LEN_W-1:0]                    esplit_target_len;
 
@@ -368,6 +376,17 @@ module kc_upd_lpm
 
   assign len_ok = cmd_q.len <= (cmd_q.ipv6 ? LPM_LEN_W'(LPM_V6_LEN_MAX) : LPM_LEN_W'(LPM_V4_LEN_MAX));
 
+  // an insert that fails after its entry split takes the split back before it answers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      esplit_made_q <= 1'b0;
+    end else if ((state_q == LPM_ESPLIT_OLD) || (state_q == LPM_DONE)) begin
+      esplit_made_q <= (state_q == LPM_ESPLIT_OLD);
+    end
+  end
+
+  assign fail_next = esplit_made_q ? LPM_UNSPLIT_OLD : LPM_DONE;
+
   // sequence
   always_comb begin
     state_d = state_q;
@@ -382,25 +401,25 @@ module kc_upd_lpm
       LPM_SPLIT_WAIT: begin
         if (alloc_ready) state_d = (alloc_split_ok || ctrl_lpm_txn_open) ? LPM_DONE : LPM_EVAC;
       end
-      LPM_EVAC: if (evac_done) state_d = evac_change ? LPM_DONE : LPM_EVAC_CLEAR;
-      // rows and buckets freed by a failed move pass are cleared before the command answers
-      LPM_EVAC_CLEAR: if (lpm_ctrl_settle_idle) state_d = LPM_DONE;
+      LPM_EVAC: if (evac_done) state_d = evac_change ? LPM_DONE : LPM_CLEAR;
+      // rows and buckets freed by a failed command outside a transaction are cleared before it answers
+      LPM_CLEAR: if (lpm_ctrl_settle_idle) state_d = LPM_DONE;
       LPM_VRF_READ: if (ports_idle) state_d = LPM_VRF_PLAN;
       LPM_VRF_PLAN: state_d = plan_fail ? LPM_DONE : LPM_APPLY;
       LPM_L1_SEARCH: begin
         if (search_valid) begin
           if (search_found) state_d = LPM_L2_READ;
           else if (cmd_q.insert) state_d = LPM_ALLOC_WAIT;
-          else state_d = LPM_DONE;
+          else state_d = fail_next;
         end
       end
       LPM_L2_READ: if (ports_idle) state_d = LPM_PIVOT_SEARCH;
       LPM_PIVOT_SEARCH: if (pivot_valid) state_d = LPM_PIVOT_PICK;
       LPM_PIVOT_PICK: begin
-        if (pivots.err) state_d = LPM_DONE;
+        if (pivots.err) state_d = fail_next;
         else if (pivots.hit && pivots.pivot.bkt_valid) state_d = LPM_L3_READ;
         else if (cmd_q.insert) state_d = LPM_ALLOC_WAIT;
-        else state_d = LPM_DONE;
+        else state_d = fail_next;
       end
       LPM_L3_READ: if (ports_idle) state_d = LPM_BUCKET_SEARCH;
       LPM_BUCKET_SEARCH: if (bucket_valid) state_d = LPM_BUCKET_PICK;
@@ -416,7 +435,7 @@ module kc_upd_lpm
       LPM_PLAN: begin
         if (plan_retry) state_d = LPM_L3_READ;
         else if (plan_esplit) state_d = LPM_ESPLIT_WALK;
-        else if (plan_fail) state_d = LPM_DONE;
+        else if (plan_fail) state_d = fail_next;
         else state_d = LPM_APPLY;
       end
       LPM_APPLY: state_d = LPM_APPLY_WAIT;
@@ -427,12 +446,17 @@ module kc_upd_lpm
       end
       LPM_APPLY_NEXT: state_d = LPM_APPLY_WAIT;
       LPM_ESPLIT_WALK: if (esplit_valid) state_d = LPM_ESPLIT_PLAN;
-      LPM_ESPLIT_PLAN: state_d = esplit_ok ? LPM_ESPLIT_OLD : LPM_DONE;
+      LPM_ESPLIT_PLAN: state_d = esplit_ok ? LPM_ESPLIT_OLD : fail_next;
       LPM_ESPLIT_OLD: state_d = LPM_ESPLIT_OLD_WAIT;
       LPM_ESPLIT_OLD_WAIT: if (ports_idle && !esplit_busy && alloc_ready) state_d = LPM_ESPLIT_NEW;
       LPM_ESPLIT_NEW: state_d = LPM_ESPLIT_NEW_WAIT;
       // the insert starts over on the split entries
       LPM_ESPLIT_NEW_WAIT: if (ports_idle && !esplit_busy) state_d = LPM_DECODE;
+      LPM_UNSPLIT_OLD: state_d = LPM_UNSPLIT_NEW;
+      LPM_UNSPLIT_NEW: state_d = LPM_UNSPLIT_WAIT;
+      LPM_UNSPLIT_WAIT: begin
+        if (ports_idle && !esplit_busy) state_d = ctrl_lpm_txn_open ? LPM_DONE : LPM_CLEAR;
+      end
       LPM_EMERGE_SEARCH: begin
         if (search_valid) state_d = child_visible ? LPM_EMERGE_CHILD_READ : LPM_DONE;
       end
@@ -558,7 +582,8 @@ module kc_upd_lpm
     end
   end
 
-  assign cmd_l2_write = apply_start || esplit_old || esplit_new || emerge_parent || (evac_active && evac_l2_write);
+  assign cmd_l2_write = apply_start || esplit_old || esplit_new || unsplit_old || emerge_parent ||
+      (evac_active && evac_l2_write);
 
   kc_upd_lpm_walk u_walk (
       .clk                  (clk),
@@ -662,6 +687,9 @@ module kc_upd_lpm
       .lpm_alloc_l2_release(plan_l2_release || esplit_l2_release || emerge_l2_release || evac_l2_release),
       .lpm_alloc_l2_release_bank(alloc_release_bank),
       .lpm_alloc_l2_release_row(alloc_release_row),
+      .lpm_alloc_l2_restore(esplit_l2_restore),
+      .lpm_alloc_l2_restore_bank(esplit_l2_restore_bank),
+      .lpm_alloc_l2_restore_row(esplit_l2_restore_row),
       .lpm_alloc_l2_probe_row(probe_row),
       .lpm_alloc_l3_take(plan_l3_take || evac_l3_take),
       .lpm_alloc_l3_take_bkt(evac_active ? evac_l3_take_bkt : plan_l3_take_bkt),
@@ -702,8 +730,10 @@ module kc_upd_lpm
   assign evac_ipv6 = (split_target_q > split);
 
   // a failed move pass frees its copies through an abort of the free maps, which hold nothing else because no
-  // transaction is open; the settle module clears the freed rows while the engine waits in LPM_EVAC_CLEAR
-  assign maps_abort = ctrl_all_txn_abort || evac_drop;
+  // transaction is open; the settle module clears the freed rows while the engine waits in LPM_CLEAR. A split
+  // taken back outside a transaction has already freed its rows, and the abort only opens the clearing
+  assign maps_abort = ctrl_all_txn_abort || evac_drop || unsplit_drop;
+  assign unsplit_drop = (state_q == LPM_UNSPLIT_WAIT) && ports_idle && !esplit_busy && !ctrl_lpm_txn_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -946,6 +976,8 @@ module kc_upd_lpm
   // entry split, planned on the rows read for the command
   assign esplit_old = (state_q == LPM_ESPLIT_OLD);
   assign esplit_new = (state_q == LPM_ESPLIT_NEW);
+  assign unsplit_old = (state_q == LPM_UNSPLIT_OLD);
+  assign unsplit_new = (state_q == LPM_UNSPLIT_NEW);
   assign esplit_target_key = (plan_kind_q == PLAN_SPLIT) ? pivots.pivot.key : (cmd_key & key_mask(
       VrfKeyLen
   ));
@@ -966,9 +998,12 @@ module kc_upd_lpm
       .port_esplit_l2_rdata        (l2_rdata),
       .alloc_esplit_l2_count       (alloc_l2_count),
       .alloc_esplit_l2_row         (alloc_l2_row),
+      .alloc_esplit_l2_private     (alloc_l2_private),
       .lpm_esplit_check            (state_q == LPM_ESPLIT_PLAN),
       .lpm_esplit_apply_old        (esplit_old),
       .lpm_esplit_apply_new        (esplit_new),
+      .lpm_esplit_undo_old         (unsplit_old),
+      .lpm_esplit_undo_new         (unsplit_new),
       .esplit_lpm_valid            (esplit_valid),
       .esplit_lpm_ok               (esplit_ok),
       .esplit_lpm_busy             (esplit_busy),
@@ -983,7 +1018,10 @@ module kc_upd_lpm
       .esplit_alloc_l2_take_row    (esplit_l2_take_row),
       .esplit_alloc_l2_release     (esplit_l2_release),
       .esplit_alloc_l2_release_bank(esplit_l2_release_bank),
-      .esplit_alloc_l2_release_row (esplit_l2_release_row)
+      .esplit_alloc_l2_release_row (esplit_l2_release_row),
+      .esplit_alloc_l2_restore     (esplit_l2_restore),
+      .esplit_alloc_l2_restore_bank(esplit_l2_restore_bank),
+      .esplit_alloc_l2_restore_row (esplit_l2_restore_row)
   );
 
   // l1 defaults of longer entries; the command's own entry is never among them, so the sweep may start
@@ -1144,7 +1182,7 @@ module kc_upd_lpm
         .lpm_port_row(settle_l2_issue[b] ? settle_l2_row[b] : cmd_l2_row[b]),
         .lpm_port_wmask('1),
         .lpm_port_wdata     (settle_l2_issue[b] ? '0 : evac_active ? evac_l2_data[b] : emerge_parent ? emerge_l2_data[b] :
-                             ((esplit_old || esplit_new) ? esplit_l2_data[b] : plan_l2_data[b])),
+                             ((esplit_old || esplit_new || unsplit_old) ? esplit_l2_data[b] : plan_l2_data[b])),
         .port_lpm_idle(l2_idle[b]),
         .port_lpm_done(l2_done[b]),
         .port_lpm_rdata(l2_rdata[b]),
@@ -1239,7 +1277,7 @@ module kc_upd_lpm
   kc_upd_lpm_settle u_settle (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .lpm_settle_enable     ((state_q == LPM_IDLE) || (state_q == LPM_EVAC_CLEAR)),
+      .lpm_settle_enable     ((state_q == LPM_IDLE) || (state_q == LPM_CLEAR)),
       .ctrl_lpm_settle_valid (ctrl_lpm_settle_valid),
       .ctrl_all_settle_abort (ctrl_all_settle_abort),
       .ctrl_all_settle_row   (ctrl_all_settle_row),

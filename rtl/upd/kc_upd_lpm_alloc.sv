@@ -12,6 +12,9 @@ module kc_upd_lpm_alloc
     input logic                     lpm_alloc_l2_release,
     input logic [L2_BANK_IDX_W-1:0] lpm_alloc_l2_release_bank,
     input logic [     L2_ROW_W-1:0] lpm_alloc_l2_release_row,
+    input logic                     lpm_alloc_l2_restore,
+    input logic [L2_BANK_IDX_W-1:0] lpm_alloc_l2_restore_bank,
+    input logic [     L2_ROW_W-1:0] lpm_alloc_l2_restore_row,
     input logic [     L2_ROW_W-1:0] lpm_alloc_l2_probe_row   [L2_BANKS],
 
     input logic                lpm_alloc_l3_take,
@@ -173,6 +176,10 @@ module kc_upd_lpm_alloc
         l2_release_d[lpm_alloc_l2_release_bank][lpm_alloc_l2_release_row] = 1'b1;
       end
     end
+    // a committed row released by a change that was taken back stays in use
+    if (lpm_alloc_l2_restore) begin
+      l2_release_d[lpm_alloc_l2_restore_bank][lpm_alloc_l2_restore_row] = 1'b0;
+    end
 
     if (lpm_alloc_l3_take) begin
       l3_free_d[lpm_alloc_l3_take_bkt[0]][lpm_alloc_l3_take_bkt[L3_BKT_W-1:1]]  = 1'b0;
@@ -197,7 +204,7 @@ module kc_upd_lpm_alloc
   end
 
   assign map_event = ctrl_all_txn_settle || ctrl_all_txn_abort || lpm_alloc_l2_take ||
-      lpm_alloc_l2_release || lpm_alloc_l3_take || lpm_alloc_l3_release;
+      lpm_alloc_l2_release || lpm_alloc_l2_restore || lpm_alloc_l3_take || lpm_alloc_l3_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

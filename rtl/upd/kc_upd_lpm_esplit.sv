@@ -16,12 +16,15 @@ module kc_upd_lpm_esplit
     input logic             [LPM_KEY_LEN_W-1:0] lpm_esplit_target_len,
     input kc_lpm_l2_row_t                       port_esplit_l2_rdata  [L2_BANKS],
 
-    input logic [  L2_ROW_W:0] alloc_esplit_l2_count[L2_BANKS],
-    input logic [L2_ROW_W-1:0] alloc_esplit_l2_row  [L2_BANKS],
+    input logic [  L2_ROW_W:0] alloc_esplit_l2_count  [L2_BANKS],
+    input logic [L2_ROW_W-1:0] alloc_esplit_l2_row    [L2_BANKS],
+    input logic [L2_BANKS-1:0] alloc_esplit_l2_private,
 
     input logic lpm_esplit_check,
     input logic lpm_esplit_apply_old,
     input logic lpm_esplit_apply_new,
+    input logic lpm_esplit_undo_old,
+    input logic lpm_esplit_undo_new,
 
     output logic esplit_lpm_valid,
     output logic esplit_lpm_ok,
@@ -40,13 +43,25 @@ module kc_upd_lpm_esplit
     output logic [     L2_ROW_W-1:0] esplit_alloc_l2_take_row,
     output logic                     esplit_alloc_l2_release,
     output logic [L2_BANK_IDX_W-1:0] esplit_alloc_l2_release_bank,
-    output logic [     L2_ROW_W-1:0] esplit_alloc_l2_release_row
+    output logic [     L2_ROW_W-1:0] esplit_alloc_l2_release_row,
+    output logic                     esplit_alloc_l2_restore,
+    output logic [L2_BANK_IDX_W-1:0] esplit_alloc_l2_restore_bank,
+    output logic [     L2_ROW_W-1:0] esplit_alloc_l2_restore_row
 );
 
   localparam logic [LPM_KEY_LEN_W-1:0] VrfKeyLen = LPM_KEY_LEN_W'(VRF_W);
   localparam int COUNT_W = L1_PIVOT_IDX_W + 1;
   localparam int STEPS = L2_BANKS;
   localparam int STEP_W = $clog2(STEPS + 1);
+
+  // free map rounds, one bank per step
+  typedef enum logic [2:0] {
+    MAP_OLD,
+    MAP_NEW,
+    MAP_UNDO_STAY,
+    MAP_UNDO_GO,
+    MAP_UNDO_OLD
+  } map_round_e;
 
   // captured pivots, in ascending bank and slot order
   kc_lpm_pivot_t    [    L1_PIVOTS-1:0]                    pivots_q;
@@ -95,11 +110,11 @@ module kc_upd_lpm_esplit
   logic             [     L1_IDX_W-1:0]                    new_idx_q;
 
   // free map steps
+  map_round_e                                              round_q;
   logic             [       STEP_W-1:0]                    step_q;
-  logic             [     L2_BANKS-1:0]                    take_q;
-  logic             [     L2_BANKS-1:0]                    release_q;
-  logic             [     L2_ROW_W-1:0]                    take_row_q       [L2_BANKS];
-  logic             [     L2_ROW_W-1:0]                    release_row_q    [L2_BANKS];
+  logic             [     L2_ROW_W-1:0]                    stay_row_q       [L2_BANKS];
+  logic             [     L2_ROW_W-1:0]                    go_row_q         [L2_BANKS];
+  logic             [     L2_BANKS-1:0]                    old_private_q;
 
   assign version = l1_open_version(lpm_esplit_entry, lpm_esplit_parity);
   assign old_version = l1_open_version(old_entry_q, lpm_esplit_parity);
@@ -297,6 +312,7 @@ module kc_upd_lpm_esplit
       old_idx_q    <= lpm_esplit_entry_idx;
       new_idx_q    <= lpm_esplit_l1_free_idx;
       old_entry_q  <= lpm_esplit_entry;
+      old_private_q <= alloc_esplit_l2_private;
       new_entry_q  <= '0;
       new_entry_q.state <= ST_PEND_ADD;
       new_entry_q.tag <= lpm_esplit_parity;
@@ -332,41 +348,88 @@ module kc_upd_lpm_esplit
       esplit_lpm_l1_entry.next_tag   = lpm_esplit_parity;
       esplit_lpm_l1_entry.nxt        = ver;
     end
+
+    // take-back: the old entry as it was, its private rows rewritten from the captured pivots because the second
+    // round may have reused them, and the new entry empty
+    if (lpm_esplit_undo_old || lpm_esplit_undo_new) begin
+      esplit_lpm_l1_we    = 1'b1;
+      esplit_lpm_l1_idx   = lpm_esplit_undo_new ? new_idx_q : old_idx_q;
+      esplit_lpm_l1_entry = lpm_esplit_undo_new ? '0 : old_entry_q;
+      for (int b = 0; b < L2_BANKS; b++) begin
+        esplit_lpm_l2_row[b]  = old_version.row[b];
+        esplit_lpm_l2_data[b] = pivots_q[b*L2_PIVOTS+:L2_PIVOTS];
+        esplit_lpm_l2_we[b]   = lpm_esplit_undo_old && old_version.row_valid[b] && old_private_q[b];
+      end
+    end
   end
 
-  // free map updates, one bank per cycle after each round
+  // free map updates, one bank per cycle after each round. A take-back releases the rows of both packs first,
+  // then takes the old entry's private rows again and keeps its committed rows, so a row the second round reused
+  // is free before it is taken back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q    <= '0;
-      take_q    <= '0;
-      release_q <= '0;
-    end else if (lpm_esplit_apply_old || lpm_esplit_apply_new) begin
-      step_q    <= STEP_W'(STEPS);
-      take_q    <= lpm_esplit_apply_new ? go_banks_q : stay_banks_q;
-      release_q <= lpm_esplit_apply_new ? '0 : old_version.row_valid;
+      round_q <= MAP_OLD;
+      step_q  <= '0;
+    end else if (lpm_esplit_apply_old || lpm_esplit_apply_new || lpm_esplit_undo_old) begin
+      round_q <= lpm_esplit_undo_old ? MAP_UNDO_STAY : (lpm_esplit_apply_new ? MAP_NEW : MAP_OLD);
+      step_q  <= STEP_W'(STEPS);
+    end else if ((step_q == STEP_W'(1)) && ((round_q == MAP_UNDO_STAY) || (round_q == MAP_UNDO_GO))) begin
+      round_q <= (round_q == MAP_UNDO_STAY) ? MAP_UNDO_GO : MAP_UNDO_OLD;
+      step_q  <= STEP_W'(STEPS);
     end else if (step_q != '0) begin
       step_q <= step_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lpm_esplit_apply_old || lpm_esplit_apply_new) begin
-      for (int b = 0; b < L2_BANKS; b++) begin
-        take_row_q[b]    <= alloc_esplit_l2_row[b];
-        release_row_q[b] <= old_version.row[b];
-      end
+    if (lpm_esplit_apply_old) begin
+      stay_row_q <= alloc_esplit_l2_row;
+    end
+    if (lpm_esplit_apply_new) begin
+      go_row_q <= alloc_esplit_l2_row;
     end
   end
 
   always_comb begin
     logic [L2_BANK_IDX_W-1:0] bank;
-    bank = L2_BANK_IDX_W'(STEPS - 32'(step_q));
-    esplit_alloc_l2_take = (step_q != '0) && take_q[bank];
+    logic                     step;
+    logic                     old_row;
+    bank    = L2_BANK_IDX_W'(STEPS - 32'(step_q));
+    step    = (step_q != '0);
+    old_row = step && old_version.row_valid[bank];
+    esplit_alloc_l2_take = 1'b0;
     esplit_alloc_l2_take_bank = bank;
-    esplit_alloc_l2_take_row = take_row_q[bank];
-    esplit_alloc_l2_release = (step_q != '0) && release_q[bank];
+    esplit_alloc_l2_take_row = stay_row_q[bank];
+    esplit_alloc_l2_release = 1'b0;
     esplit_alloc_l2_release_bank = bank;
-    esplit_alloc_l2_release_row = release_row_q[bank];
+    esplit_alloc_l2_release_row = old_version.row[bank];
+    esplit_alloc_l2_restore = 1'b0;
+    esplit_alloc_l2_restore_bank = bank;
+    esplit_alloc_l2_restore_row = old_version.row[bank];
+    unique case (round_q)
+      MAP_OLD: begin
+        esplit_alloc_l2_take    = step && stay_banks_q[bank];
+        esplit_alloc_l2_release = old_row;
+      end
+      MAP_NEW: begin
+        esplit_alloc_l2_take     = step && go_banks_q[bank];
+        esplit_alloc_l2_take_row = go_row_q[bank];
+      end
+      MAP_UNDO_STAY: begin
+        esplit_alloc_l2_release     = step && stay_banks_q[bank];
+        esplit_alloc_l2_release_row = stay_row_q[bank];
+      end
+      MAP_UNDO_GO: begin
+        esplit_alloc_l2_release     = step && go_banks_q[bank];
+        esplit_alloc_l2_release_row = go_row_q[bank];
+      end
+      MAP_UNDO_OLD: begin
+        esplit_alloc_l2_take     = old_row && old_private_q[bank];
+        esplit_alloc_l2_take_row = old_version.row[bank];
+        esplit_alloc_l2_restore  = old_row && !old_private_q[bank];
+      end
+      default: ;
+    endcase
   end
 
   assign esplit_lpm_busy = (step_q != '0);
