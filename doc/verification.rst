@@ -228,6 +228,14 @@ Top-level tests
        queued right behind it, and a later audit, must count the model's routes there (none), and a later route
        change must be answered, each within 20,000 cycles. Four rounds with random gaps, command timing and lookups
        in half the cycles, then the same move with every word whole, after which the vacated rows audit empty.
+   * - ``lpm_esplit_fail``
+     - An IPv4 ``LPM_INSERT`` in a 65th VRF whose pivot finds the four L2 rows of the length-0 entry full, so the
+       entry splits, with an L2 injection armed for a live pivot of the split's first row write. The insert must
+       answer ``UNCORRECTABLE`` with the epoch unchanged, a check-only L2 audit must count the 64 pivots of the routes
+       with their digest and no uncorrectable word, a /28 into a VRF of each half must be answered ``OK`` with every
+       lookup equal to the model and ``lpm_err`` clear, and the same insert with nothing armed must split the entry
+       (65 pivots), each receipt within 20,000 cycles. Four rounds from reset: the reported slot 12 and bits 109 and
+       113, then a random slot and pair, each alone and inside a transaction, with lookups in about 70 % of cycles.
 
 Planned tests
 -------------

@@ -115,6 +115,23 @@ inline void throttle(Env& env, size_t depth) {
                  "the command backlog");
 }
 
+// the receipt taken for a command, or null while none has been
+inline const ReceiptLog* receipt_log(const Env& env, const CommandPtr& command) {
+  const auto& receipts = env.sb.receipts();
+  for (auto it = receipts.rbegin(); it != receipts.rend(); ++it)
+    if (it->command == command) return &*it;
+  return nullptr;
+}
+
+// steps until the command's receipt is taken; false when the deadline cycle passes first
+inline bool await_receipt(Env& env, const CommandPtr& command, uint64_t deadline) {
+  while (!receipt_log(env, command)) {
+    if (env.cycle() >= deadline) return false;
+    env.step();
+  }
+  return true;
+}
+
 inline size_t count_code(Env& env, uint8_t code) {
   size_t n = 0;
   for (const auto& r : env.sb.receipts())

@@ -95,6 +95,25 @@ inline uint32_t l3_digest(int length, uint32_t address, uint16_t nexthop) {
   return d.crc(7);
 }
 
+// an L2 pivot: key is {vrf, address} masked to len bits (12 plus the prefix length), an IPv4 address in key bits 63:32
+inline uint32_t l2_digest(int len, uint16_t vrf, uint64_t address, bool ipv6, bool bkt_valid, int bkt, bool def_valid,
+                          uint16_t def_nexthop) {
+  const uint64_t key_address = ipv6 ? address : address << 32;
+  const int vrf_bits = std::min(len, 12), address_bits = std::max(0, std::min(len - 12, 64));
+  const uint16_t vrf_part =
+      vrf_bits == 0 ? 0 : static_cast<uint16_t>((vrf & 0xFFF) >> (12 - vrf_bits) << (12 - vrf_bits));
+  const uint64_t address_part = address_bits == 0 ? 0 : key_address >> (64 - address_bits) << (64 - address_bits);
+  DigestInput d;
+  d.add(len & 0x7F, 7);
+  d.add(vrf_part, 12);
+  d.add(address_part, 64);
+  d.add(bkt_valid, 1);
+  d.add(bkt_valid ? bkt & 0x3FFF : 0, 14);
+  d.add(def_valid, 1);
+  d.add(def_valid ? def_nexthop : 0, 16);
+  return d.crc(15);
+}
+
 inline uint32_t vrf_digest(uint16_t nexthop) {
   DigestInput d;
   d.add(nexthop, 16);
@@ -134,6 +153,27 @@ inline AuditResult unpack_result(uint64_t beat) {
   r.corrected = beat >> 8 & 0xFF;
   r.uncorrectable = beat & 0xFF;
   return r;
+}
+
+// the receipt header of an audit answered OK, for a test that answers audits itself and checks the result beat
+inline kc::Receipt audit_header(const kc::Model& model, const std::vector<uint64_t>& beats) {
+  kc::Receipt want;
+  want.opcode = kOpAudit;
+  want.cookie = static_cast<uint16_t>(beats[0] >> 32);
+  want.code = kc::kOk;
+  want.epoch = model.epoch();
+  return want;
+}
+
+// the result beat of an audit answered OK
+inline AuditResult audit_result(const Scoreboard& sb, const CommandPtr& command) {
+  const auto& receipts = sb.receipts();
+  for (size_t i = 0; i < receipts.size(); ++i) {
+    if (receipts[i].command != command) continue;
+    for (const auto& tail : sb.receipt_tails())
+      if (tail.first == i) return unpack_result(tail.second.at(0));
+  }
+  throw TestFail("no result beat for an AUDIT answered OK");
 }
 
 // em slots of rows first..last in every bank; a scrub is applied to the model as the block applies it, and its

@@ -43,32 +43,6 @@ std::string row_list(const std::vector<int>& rows) {
   return text;
 }
 
-const ReceiptLog* receipt_log(const Env& env, const CommandPtr& command) {
-  const auto& receipts = env.sb.receipts();
-  for (auto it = receipts.rbegin(); it != receipts.rend(); ++it)
-    if (it->command == command) return &*it;
-  return nullptr;
-}
-
-// steps until the command's receipt is taken; false when the deadline cycle passes first
-bool await_receipt(Env& env, const CommandPtr& command, uint64_t deadline) {
-  while (!receipt_log(env, command)) {
-    if (env.cycle() >= deadline) return false;
-    env.step();
-  }
-  return true;
-}
-
-maint::AuditResult audit_result(const Env& env, const CommandPtr& command) {
-  const auto& receipts = env.sb.receipts();
-  for (size_t i = 0; i < receipts.size(); ++i) {
-    if (receipts[i].command != command) continue;
-    for (const auto& tail : env.sb.receipt_tails())
-      if (tail.first == i) return maint::unpack_result(tail.second.at(0));
-  }
-  throw TestFail("no result beat for an AUDIT answered OK");
-}
-
 // the L3 digest of the model's routes whose bucket lies in rows first..last; every route here is an IPv6 route
 // alone in the bucket of its vrf, at the row the set-up located
 maint::AuditResult expected_l3(const Env& env, const std::map<uint16_t, int>& bucket_row, int first, int last) {
@@ -110,11 +84,7 @@ void lpm_evac_audit(Env& env) {
   // audits are answered by the test: the header as for any command, the result beat checked below
   env.sb.extra_command = [&env](const std::vector<uint64_t>& beats, kc::Receipt& want, std::vector<TailBeat>& tail) {
     if (beats.empty() || uint8_t(beats[0] >> 56) != maint::kOpAudit) return false;
-    want = kc::Receipt{};
-    want.opcode = maint::kOpAudit;
-    want.cookie = static_cast<uint16_t>(beats[0] >> 32);
-    want.code = rc::kOk;
-    want.epoch = env.model.epoch();
+    want = maint::audit_header(env.model, beats);
     tail = {{0, 0}};
     return true;
   };
@@ -272,7 +242,7 @@ void lpm_evac_audit(Env& env) {
     const maint::AuditResult want = expected_l3(env, bucket_row, kCopyFirst, kCopyLast);
     const std::pair<CommandPtr, const char*> audits[] = {{first, "first"}, {second, "second"}};
     for (const auto& [command, which] : audits) {
-      const maint::AuditResult seen = audit_result(env, command);
+      const maint::AuditResult seen = maint::audit_result(env.sb, command);
       if (seen.beat() != want.beat())
         issues.push_back(format("the %s AUDIT of L3 rows %d to %d behind the SET_SPLIT (receipt in cycle %llu) "
                                 "returned %s, the model's routes give %s",
@@ -294,7 +264,7 @@ void lpm_evac_audit(Env& env) {
       issues.push_back(format("a later AUDIT sent in cycle %llu got no receipt by cycle %llu",
                               (unsigned long long)later_sent, (unsigned long long)env.cycle()));
     } else {
-      const maint::AuditResult seen = audit_result(env, later);
+      const maint::AuditResult seen = maint::audit_result(env.sb, later);
       if (seen.beat() != want.beat())
         issues.push_back(format("a later AUDIT of L3 rows %d to %d returned %s, the model's routes give %s",
                                 kCopyFirst, kCopyLast, maint::describe(seen).c_str(), maint::describe(want).c_str()));
@@ -346,7 +316,8 @@ void lpm_evac_audit(Env& env) {
   env.expect_reg(KC_REG_LPM_SPLIT, kNewSplit, 0x1fff);
   // every route now lies beyond the new split and inside the rows of the first audit
   const maint::AuditResult want_whole = maint::audit_lpm(env.model, maint::kTableL3, 0, 0);
-  const maint::AuditResult got_whole = audit_result(env, whole), got_vacated = audit_result(env, vacated);
+  const maint::AuditResult got_whole = maint::audit_result(env.sb, whole);
+  const maint::AuditResult got_vacated = maint::audit_result(env.sb, vacated);
   expect(got_whole.beat() == want_whole.beat(),
          format("after the move, the AUDIT of L3 rows %d to %d returned %s, the model's routes give %s", kOldSplit,
                 kCopyLast, maint::describe(got_whole).c_str(), maint::describe(want_whole).c_str()));

@@ -249,23 +249,9 @@ struct AuditDriver {
     env.wait_commands(400000);
     const ReceiptLog& log = env.receipt_of(command);
     expect(log.got.code == rc::kOk, format("AUDIT of %s answered code %u", maint::kTableNames[table], log.got.code));
-    for (size_t i = 0; i < env.sb.receipts().size(); ++i) {
-      if (env.sb.receipts()[i].command != command) continue;
-      for (const auto& tail : env.sb.receipt_tails())
-        if (tail.first == i) return maint::unpack_result(tail.second.at(0));
-    }
-    throw TestFail("no result beat for an AUDIT answered OK");
+    return maint::audit_result(env.sb, command);
   }
 };
-
-kc::Receipt audit_header(const Env& env, const std::vector<uint64_t>& beats) {
-  kc::Receipt want;
-  want.opcode = maint::kOpAudit;
-  want.cookie = static_cast<uint16_t>(beats[0] >> 32);
-  want.code = rc::kOk;
-  want.epoch = env.model.epoch();
-  return want;
-}
 
 // routes clustered in a few vrfs of each family, so that buckets split and, after deletes, merge
 std::vector<kc::Route> cluster_routes(Env& env, bool ipv6, uint16_t vrf, int count) {
@@ -288,7 +274,7 @@ void check_live(Env& env, AuditDriver& audits, const AlpmShadow& shadow, const s
   for (int table : {maint::kTableL2, maint::kTableL3, maint::kTableVrf}) {
     const LpmAuditWant want = expected_audit(env, shadow, table);
     audits.answer = [&env, want](const std::vector<uint64_t>& beats, kc::Receipt& r, std::vector<TailBeat>& tail) {
-      r = audit_header(env, beats);
+      r = maint::audit_header(env.model, beats);
       tail = {{want.result.beat(), want.care}};
       return true;
     };
@@ -438,7 +424,7 @@ void audit_repair(Env& env) {
 
   const maint::AuditResult model_l3 = maint::audit_lpm(env.model, maint::kTableL3, 0, kc::kL3Rows - 1);
   audits.answer = [&env](const std::vector<uint64_t>& beats, kc::Receipt& r, std::vector<TailBeat>& tail) {
-    r = audit_header(env, beats);
+    r = maint::audit_header(env.model, beats);
     // the route may or may not sit in the injected slot, so only the uncorrectable count is compared here
     maint::AuditResult want;
     want.uncorrectable = 1;
@@ -470,7 +456,7 @@ void audit_repair(Env& env) {
     } else if (seen->epoch == static_cast<uint16_t>(env.model.epoch() + 1)) {
       env.model.empty_commit();
     }
-    r = audit_header(env, beats);
+    r = maint::audit_header(env.model, beats);
     tail = {{want_broken.beat(), ~uint64_t(0)}};
     return true;
   };
@@ -487,7 +473,7 @@ void audit_repair(Env& env) {
   env.run(4000);
   const maint::AuditResult model_after = maint::audit_lpm(env.model, maint::kTableL3, 0, kc::kL3Rows - 1);
   audits.answer = [&env, model_after](const std::vector<uint64_t>& beats, kc::Receipt& r, std::vector<TailBeat>& tail) {
-    r = audit_header(env, beats);
+    r = maint::audit_header(env.model, beats);
     tail = {{model_after.beat(), ~uint64_t(0)}};
     return true;
   };
@@ -532,7 +518,7 @@ void audit_repair(Env& env) {
     const kc::Receipt done = env.model.command(kc::cmd_lpm_delete(v6_route, 0));
     expect(done.code == rc::kOk, "the model could not withdraw the route of the cleared pivot");
     shadow.remove(v6_route);
-    r = audit_header(env, beats);
+    r = maint::audit_header(env.model, beats);
     tail = {{l2_before.beat(), 0xFFFFFFFFull}};
     return true;
   };
@@ -546,7 +532,7 @@ void audit_repair(Env& env) {
   maint::AuditResult l2_after;
   l2_after.live = static_cast<uint64_t>(shadow.pivots());
   audits.answer = [&env, l2_after](const std::vector<uint64_t>& beats, kc::Receipt& r, std::vector<TailBeat>& tail) {
-    r = audit_header(env, beats);
+    r = maint::audit_header(env.model, beats);
     tail = {{l2_after.beat(), 0xFFFFFFFFull}};
     return true;
   };
