@@ -234,8 +234,8 @@ Top-level tests
        answer ``UNCORRECTABLE`` with the epoch unchanged, a check-only L2 audit must count the 64 pivots of the routes
        with their digest and no uncorrectable word, a /28 into a VRF of each half must be answered ``OK`` with every
        lookup equal to the model and ``lpm_err`` clear, and the same insert with nothing armed must split the entry
-       (65 pivots), each receipt within 20,000 cycles. Four rounds from reset: the reported slot 12 and bits 109 and
-       113, then a random slot and pair, each alone and inside a transaction, with lookups in about 70 % of cycles.
+       (65 pivots), each receipt within 20,000 cycles. Four rounds from reset: slot 12 with bits 109 and 113, then a
+       random slot and pair, each alone and inside a transaction, with lookups in about 70 % of cycles.
 
 Planned tests
 -------------

@@ -19,7 +19,7 @@ constexpr int kTableVrf = 3;
 constexpr int kTableAcl = 4;
 
 // codeword widths by table, from ERR_INJ_CTRL
-constexpr int kCodewordBits[] = {111, 131, 66, 43, 390};
+constexpr int kCodewordBits[] = {111, 132, 66, 43, 390};
 
 using Fault = kc::Model::TableFault;
 

@@ -39,12 +39,12 @@ constexpr int kL2Last = maint::kTableRows[maint::kTableL2] - 1;
 // every bucket of this test lies in rows 0 to 32 (65 buckets at the lowest free rows, half 0 before half 1); the L3
 // audits read rows 0 to 127, so a stray word next to them is counted too
 constexpr int kL3Last = 127;
-// the case of the defect report, then random slots and bit pairs
+// one fixed slot and bit pair, then random ones
 constexpr int kFixedSlot = 12;
 constexpr int kFixedBitA = 109;
 constexpr int kFixedBitB = 113;
-// bit positions 0 to 130 lie inside the 132-bit L2 codeword, so two distinct ones make the word uncorrectable
-constexpr int kBitLast = 130;
+// two distinct bits of the 132-bit L2 codeword make the word uncorrectable
+constexpr int kBitLast = 131;
 // cycles from sending a command to its receipt before the test calls it hung
 constexpr uint64_t kReceiptBound = 20000;
 // lookup cycles after the route changes of steps 5 and 6
@@ -134,7 +134,7 @@ class EsplitRound {
     }
     env_.run(500 + env_.rng.range(0, 500));
     stage_ = "step 1, the audits";
-    // set-up checks: a mismatch here is not the defect, so it stops the round
+    // set-up checks: a mismatch here is a fault of the set-up, so it stops the round
     const maint::AuditResult l2_setup = audit(kL2Table, kL2Last);
     const maint::AuditResult l2_want = expected_l2();
     expect(l2_setup.beat() == l2_want.beat(),
