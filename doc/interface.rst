@@ -999,11 +999,11 @@ the reserve kept in every bank, and a bank for one more row when the entry that 
 packed into full rows. An insert that would still fail after the split for a bucket or log row fails before it,
 so a failed insert leaves the entries unchanged. An insert splits at most one entry.
 
-An insert can still fail after the split when a row the split has just written reads as uncorrectable as the insert
-starts again. It then takes the split back before it answers ``UNCORRECTABLE``. Both L1 entries are written back as
-they were (the new entry empty), the old entry keeps its rows with the words they held, and the rows of both packs
-are freed at once. Outside a transaction these rows are written empty before the answer, inside one by the settle or
-abort that ends the transaction.
+An insert can still fail after the split when a word it reads as it starts again is uncorrectable, in a row the split
+has just written or in the route's bucket. It then takes the split back before it answers ``UNCORRECTABLE``. Both L1
+entries are written back as they were (the new entry empty), the old entry keeps its rows with the words they held,
+and the rows of both packs are freed at once. Outside a transaction these rows are written empty before the answer,
+inside one by the settle or abort that ends the transaction.
 
 Delete
 ^^^^^^
