@@ -162,6 +162,7 @@ module kc_upd_lpm_tb;
   route_t scan_list[$];
   pkey_t scan_pivots[$];
   route_t pool[$];
+  route_t lkp_queue[$];
   bit vrf_logged[int];
   tpiv_t pv_o[pkey_t];
   tpiv_t pv_c[pkey_t];
@@ -234,6 +235,25 @@ module kc_upd_lpm_tb;
   kc_lpm_l1_entry_t watch_l1_entry[$];
   int watch_l2_bank[$];
   int watch_l2_row[$];
+
+  // engine state before a failed command and in the cycle it answers
+  kc_lpm_l1_entry_t before_l1[L1_N];
+  logic [L2_BANKS-1:0][L2_ROWS-1:0] before_l2_free;
+  logic [L2_BANKS-1:0][L2_ROWS-1:0] before_l2_taken;
+  logic [L2_BANKS-1:0][L2_ROWS-1:0] before_l2_release;
+  logic [L3_ROWS-1:0] before_l3_free[L3_HALVES];
+  logic [L3_ROWS-1:0] before_l3_taken[L3_HALVES];
+  logic [L3_ROWS-1:0] before_l3_release[L3_HALVES];
+  int private_bank[$];
+  int private_row[$];
+  kc_lpm_l2_row_t private_words[$];
+  bit answer_settle_idle;
+  int answer_l1_changed;
+  int answer_maps_changed;
+  int answer_dirty_rows;
+  int answer_private_wrong;
+
+  string run_name;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -504,7 +524,8 @@ module kc_upd_lpm_tb;
     end
   endfunction
 
-  // lookups in three cycles of four, the load of the lookup rate target, with keys near the pool routes
+  // lookups in three cycles of four, the load of the lookup rate target, with the queued keys first and then
+  // keys near the pool routes
   // a lookup stream that reads other rows of one sub-bank in every cycle holds off maintenance there
   always @(posedge clk) begin
     expect_t exp_new;
@@ -515,7 +536,10 @@ module kc_upd_lpm_tb;
     if (lkp_now) begin
       route_t r;
       bit [63:0] addr;
-      if ((pool.size() != 0) && ($urandom_range(9) < 8)) begin
+      if (lkp_queue.size() != 0) begin
+        r = lkp_queue.pop_front();
+        addr = r.addr;
+      end else if ((pool.size() != 0) && ($urandom_range(9) < 8)) begin
         r = pool[$urandom_range(pool.size()-1)];
         addr = r.addr | ({$urandom, $urandom} & ~prefix_mask(r.len));
       end else begin
@@ -1393,8 +1417,9 @@ module kc_upd_lpm_tb;
       wait_count++;
       // an evacuation walks every entry of the family twice
       if (wait_count > ((op == OP_SET_SPLIT) ? EVAC_TIMEOUT : CMD_TIMEOUT)) begin
+        fail_count++;
         $display("FAIL command timeout op=%h", op);
-        $finish;
+        verdict();
       end
     end
     code   = lpm_ctrl_code;
@@ -2319,101 +2344,231 @@ module kc_upd_lpm_tb;
     end
   endtask
 
-  // an insert whose new vrf pivot splits a full entry, with a double-bit error in the first row the split writes;
-  // the insert meets the error when it starts again, and its failure must leave nothing pending
-  task automatic case_esplit_fail();
-    bit [11:0] base_vrf;
-    bit [11:0] vrf;
-    bit [63:0] addr;
+  task automatic maps_copy();
+    before_l2_free    = u_dut.u_alloc.l2_free_q;
+    before_l2_taken   = u_dut.u_alloc.l2_taken_q;
+    before_l2_release = u_dut.u_alloc.l2_release_q;
+    for (int h = 0; h < L3_HALVES; h++) begin
+      before_l3_free[h]    = u_dut.u_alloc.l3_free_q[h];
+      before_l3_taken[h]   = u_dut.u_alloc.l3_taken_q[h];
+      before_l3_release[h] = u_dut.u_alloc.l3_release_q[h];
+    end
+  endtask
+
+  // free maps against the copy, row by row, with the first differing rows named
+  function automatic int maps_differ(input string tag);
+    int n;
+    n = 0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      for (int r = 0; r < L2_ROWS; r++) begin
+        logic [2:0] now;
+        logic [2:0] was;
+        now = {u_dut.u_alloc.l2_free_q[b][r], u_dut.u_alloc.l2_taken_q[b][r], u_dut.u_alloc.l2_release_q[b][r]};
+        was = {before_l2_free[b][r], before_l2_taken[b][r], before_l2_release[b][r]};
+        if (now !== was) begin
+          n++;
+          if (n <= 8) begin
+            $display("FAIL %s: l2 bank %0d row %0d free/taken/released %b, before %b", tag, b, r, now, was);
+          end
+        end
+      end
+    end
+    for (int h = 0; h < L3_HALVES; h++) begin
+      for (int r = 0; r < L3_ROWS; r++) begin
+        logic [2:0] now;
+        logic [2:0] was;
+        now = {u_dut.u_alloc.l3_free_q[h][r], u_dut.u_alloc.l3_taken_q[h][r], u_dut.u_alloc.l3_release_q[h][r]};
+        was = {before_l3_free[h][r], before_l3_taken[h][r], before_l3_release[h][r]};
+        if (now !== was) begin
+          n++;
+          if (n <= 8) begin
+            $display("FAIL %s: l3 half %0d row %0d free/taken/released %b, before %b", tag, h, r, now, was);
+          end
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // an entry that was empty only has to be empty again, because the payload of an empty entry carries no meaning
+  function automatic int l1_differ(input string tag);
+    int n;
+    n = 0;
+    for (int i = 0; i < L1_N; i++) begin
+      bit same;
+      same = (before_l1[i].state == ST_EMPTY) ? (l1_upd_entries[i].state == ST_EMPTY) :
+          (l1_upd_entries[i] === before_l1[i]);
+      if (!same) begin
+        n++;
+        if (n <= 8) begin
+          $display("FAIL %s: l1 entry %0d /%0d %h changed: state %s to %s, next_valid %0d to %0d", tag, i,
+                   l1_upd_entries[i].len, l1_upd_entries[i].key, before_l1[i].state.name(),
+                   l1_upd_entries[i].state.name(), before_l1[i].next_valid, l1_upd_entries[i].next_valid);
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // free l2 rows that still hold a pivot, from the shadow of the table
+  function automatic int free_rows_dirty(input string tag);
+    int n;
+    n = 0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      for (int r = 0; r < L2_ROWS; r++) begin
+        bit live;
+        live = 1'b0;
+        for (int s = 0; s < L2_PIVOTS; s++) begin
+          if (l2_shadow[b][r][s].valid) live = 1'b1;
+        end
+        if (u_dut.u_alloc.l2_free_q[b][r] && live) begin
+          n++;
+          if (n <= 8) $display("FAIL %s: free l2 bank %0d row %0d still holds pivots", tag, b, r);
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // rows taken by the open transaction before the command must be taken again and hold the same words
+  function automatic int private_rows_wrong(input string tag);
+    int n;
+    n = 0;
+    foreach (private_bank[i]) begin
+      if (!u_dut.u_alloc.l2_taken_q[private_bank[i]][private_row[i]] ||
+          (l2_shadow[private_bank[i]][private_row[i]] !== private_words[i])) begin
+        n++;
+        $display("FAIL %s: private l2 bank %0d row %0d taken %0d, words %s", tag, private_bank[i],
+                 private_row[i], u_dut.u_alloc.l2_taken_q[private_bank[i]][private_row[i]],
+                 (l2_shadow[private_bank[i]][private_row[i]] === private_words[i]) ? "kept" : "changed");
+      end
+    end
+    return n;
+  endfunction
+
+  // rows freed inside a transaction keep their words until it ends, so only outside one must they be empty
+  task automatic watch_answer(input string tag, input bit outside);
+    while (!lpm_ctrl_done) @(negedge clk);
+    answer_settle_idle   = lpm_ctrl_settle_idle;
+    answer_l1_changed    = l1_differ(tag);
+    answer_maps_changed  = maps_differ(tag);
+    answer_dirty_rows    = outside ? free_rows_dirty(tag) : 0;
+    answer_private_wrong = private_rows_wrong(tag);
+  endtask
+
+  // one lookup of every committed route, each checked against the scan like the random stream
+  task automatic lookup_sweep(input string tag);
+    int unsigned checked;
+    int want;
+    checked = lookups_checked;
+    want = 0;
+    foreach (committed[k]) begin
+      route_t r;
+      r.ipv6 = k[83];
+      r.vrf = k[82:71];
+      r.len = k[70:64];
+      r.addr = k[63:0];
+      r.nexthop = committed[k];
+      lkp_queue.push_back(r);
+      want++;
+    end
+    while (lkp_queue.size() != 0) @(negedge clk);
+    wait_cycles(LKP_DEPTH + 4);
+    if (lookups_checked - checked < want) begin
+      fail_count++;
+      $display("FAIL %s: %0d lookups checked for %0d committed routes", tag, lookups_checked - checked, want);
+    end
+  endtask
+
+  // the split the model predicts for the full ipv4 entry of length 0, which must leave the new vrf pivot in the
+  // old entry so that the insert meets the bad row when it starts again
+  function automatic bit esplit_node(input bit [11:0] vrf, input bit [63:0] addr, output pkey_t node);
     pkey_t top;
-    pkey_t node;
     pkey_t list[$];
     bit saved_en[pkey_t];
     int saved_splits;
-    bit split_found;
-    int old_idx;
-    int old_write;
-    int new_write;
-    kc_lpm_l1_ver_t written;
-    kc_lpm_l1_entry_t entries_before[L1_N];
-    logic [L2_BANKS-1:0][L2_ROWS-1:0] l2_free_before;
-    kc_rcode_e got;
-    bit got_change;
-    int changed;
-    int taken;
-    int released;
-
-    base_vrf = 12'h400;
-    addr = 64'h0a0a_0a00_0000_0000;
-
-    // 64 vrf pivots under the ipv4 entry of length 0
-    for (int i = 0; i < PIVOTS_PER_ENTRY; i++) begin
-      route(1, 1'b0, base_vrf + 12'(i), 24, addr, 16'h5000 + 16'(i));
-      if ((i % 8) == 7) commit();
-    end
-    commit();
-    wait_cycles(20);
-
-    // set-up: a full committed entry, and a split that leaves the next vrf pivot in it
+    bit found;
     top = make_pkey(1'b0, 0, '0);
+    node = top;
     entry_pivots(top, list);
     if (!en_o.exists(top) || (list.size() != PIVOTS_PER_ENTRY)) begin
       fail_count++;
       $display("FAIL esplit set-up: the ipv4 entry of length 0 holds %0d pivots, want %0d", list.size(),
                PIVOTS_PER_ENTRY);
-      return;
+      return 1'b0;
     end
-    old_idx = -1;
-    for (int i = 0; i < L1_N; i++) begin
-      if ((l1_upd_entries[i].state == ST_VALID) && !l1_upd_entries[i].ipv6 && (l1_upd_entries[i].len == '0)) begin
-        old_idx = i;
-      end
-    end
-    if ((old_idx < 0) || (l1_upd_entries[old_idx].cur.row_valid != '1) || l1_upd_entries[old_idx].next_valid) begin
-      fail_count++;
-      $display("FAIL esplit set-up: no committed ipv4 entry of length 0 with four rows (index %0d)", old_idx);
-      return;
-    end
-    vrf = base_vrf + 12'(PIVOTS_PER_ENTRY);
     saved_en = en_o;
     saved_splits = entry_splits;
-    split_found = predict_entry_split(top);
-    node = top;
+    found = predict_entry_split(top);
     foreach (en_o[e]) begin
       if (!saved_en.exists(e)) node = e;
     end
     en_o = saved_en;
     entry_splits = saved_splits;
-    if (!split_found || covers(node, 1'b0, {vrf, addr}, VRF_W)) begin
+    if (!found || covers(node, 1'b0, {vrf, addr}, VRF_W)) begin
       fail_count++;
-      $display("FAIL esplit set-up: split found %0d at /%0d %h, which must not cover vrf %0d", split_found,
+      $display("FAIL esplit set-up: split found %0d at /%0d %h, which must not cover vrf %0d", found,
                pkey_len(node), node[75:0], vrf);
-      return;
+      return 1'b0;
     end
-    if ((u_dut.u_alloc.l2_taken_q != '0) || (u_dut.u_alloc.l2_release_q != '0)) begin
-      fail_count++;
-      $display("FAIL esplit set-up: l2 rows taken or released with no transaction open");
-      return;
-    end
-    entries_before = l1_upd_entries;
-    l2_free_before = u_dut.u_alloc.l2_free_q;
+    return 1'b1;
+  endfunction
 
-    // the insert, with the next l2 row write armed
+  // the engine's entry with four rows; it holds a next version exactly when the transaction has changed it
+  function automatic bit esplit_entry(output int old_idx);
+    kc_lpm_l1_ver_t ver;
+    old_idx = -1;
+    ver = '0;
+    for (int i = 0; i < L1_N; i++) begin
+      if ((l1_upd_entries[i].state == ST_VALID) && !l1_upd_entries[i].ipv6 && (l1_upd_entries[i].len == '0)) begin
+        old_idx = i;
+      end
+    end
+    if (old_idx >= 0) ver = l1_open_version(l1_upd_entries[old_idx], ctrl_all_parity);
+    if ((old_idx < 0) || (ver.row_valid != '1) || (l1_upd_entries[old_idx].next_valid != txn_dirty)) begin
+      fail_count++;
+      $display("FAIL esplit set-up: no committed ipv4 entry of length 0 with four rows and next version %0d (index %0d)",
+               txn_dirty, old_idx);
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // the insert with a double-bit error armed on the next l2 row write, the engine state copied before it and
+  // checked in the cycle it answers
+  task automatic esplit_fail_insert(input bit [11:0] vrf, input bit [63:0] addr, input bit [15:0] nh,
+                                    input string tag, output kc_rcode_e got, output bit got_change);
     @(negedge clk);
+    before_l1 = l1_upd_entries;
+    maps_copy();
     arm_double_error(TBL_L2, 0, 5, 40);
     watch_l1_idx.delete();
     watch_l1_entry.delete();
     watch_l2_bank.delete();
     watch_l2_row.delete();
     cmd_watch = 1'b1;
-    send(OP_LPM_INSERT, 1'b0, vrf, 24, addr, 16'h5100, 0, got, got_change);
+    fork
+      send(OP_LPM_INSERT, 1'b0, vrf, 24, addr, nh, 0, got, got_change);
+      watch_answer(tag, !txn_dirty);
+    join
     cmd_watch = 1'b0;
     err_inj.arm = 1'b0;
+    if ((got != RC_UNCORRECTABLE) || got_change || (cmd_log_rows != 0)) begin
+      fail_count++;
+      $display("FAIL %s insert v4 vrf=%0d /24: code %s change %0d, %0d log rows, want UNCORRECTABLE change 0", tag,
+               vrf, got.name(), got_change, cmd_log_rows);
+    end
+  endtask
 
-    // the split ran and its first row write took the error
+  // the split ran and its first row write, the one that took the error, is a row of the old entry after it;
+  // returns the index of the new entry's write among the watched ones
+  function automatic int esplit_writes(input int old_idx, input pkey_t node, input string tag);
+    int old_write;
+    int new_write;
+    kc_lpm_l1_ver_t written;
     if (!inj_seen) begin
       fail_count++;
-      $display("FAIL esplit: the armed l2 error was not taken");
+      $display("FAIL %s: the armed l2 error was not taken", tag);
     end
     old_write = -1;
     new_write = -1;
@@ -2424,66 +2579,300 @@ module kc_upd_lpm_tb;
         new_write = i;
       end
     end
-    $display("esplit: answer %s change %0d, %0d l1 writes, %0d l2 row writes (first bank %0d row %0d), node /%0d %h",
-             got.name(), got_change, watch_l1_idx.size(), watch_l2_bank.size(),
-             (watch_l2_bank.size() != 0) ? watch_l2_bank[0] : -1, (watch_l2_row.size() != 0) ? watch_l2_row[0] : -1,
-             pkey_len(node), node[75:0]);
+    $display("%s: %0d l1 writes, %0d l2 row writes (first bank %0d row %0d), node /%0d %h", tag,
+             watch_l1_idx.size(), watch_l2_bank.size(), (watch_l2_bank.size() != 0) ? watch_l2_bank[0] : -1,
+             (watch_l2_row.size() != 0) ? watch_l2_row[0] : -1, pkey_len(node), node[75:0]);
     if ((old_write < 0) || (new_write < 0)) begin
       fail_count++;
-      $display("FAIL esplit: the insert did not split entry %0d (old entry written %0d, new entry written %0d)",
+      $display("FAIL %s: the insert did not split entry %0d (old entry written %0d, new entry written %0d)", tag,
                old_idx, old_write >= 0, new_write >= 0);
-    end else begin
-      written = watch_l1_entry[old_write].next_valid ? watch_l1_entry[old_write].nxt :
-          watch_l1_entry[old_write].cur;
-      if ((watch_l2_bank.size() == 0) || !written.row_valid[watch_l2_bank[0]] ||
-          (int'(written.row[watch_l2_bank[0]]) != watch_l2_row[0])) begin
-        fail_count++;
-        $display("FAIL esplit: the first l2 row write is not a row of the old entry after the split");
-      end
+      return -1;
+    end
+    written = watch_l1_entry[old_write].next_valid ? watch_l1_entry[old_write].nxt : watch_l1_entry[old_write].cur;
+    if ((watch_l2_bank.size() == 0) || !written.row_valid[watch_l2_bank[0]] ||
+        (int'(written.row[watch_l2_bank[0]]) != watch_l2_row[0])) begin
+      fail_count++;
+      $display("FAIL %s: the first l2 row write is not a row of the old entry after the split", tag);
+    end
+    return new_write;
+  endfunction
+
+  // an insert whose new vrf pivot splits a full entry, with a double-bit error in the first row the split writes;
+  // the insert meets the error when it starts again, and with no transaction open its failure must leave
+  // nothing pending and every freed row empty
+  task automatic case_esplit_fail();
+    bit [11:0] base_vrf;
+    bit [11:0] vrf;
+    bit [63:0] addr;
+    pkey_t node;
+    int old_idx;
+    bit split_written;
+    bit old_written;
+    kc_rcode_e got;
+    bit got_change;
+
+    base_vrf = 12'h400;
+    addr = 64'h0a0a_0a00_0000_0000;
+    private_bank.delete();
+    private_row.delete();
+    private_words.delete();
+
+    // 64 vrf pivots under the ipv4 entry of length 0
+    for (int i = 0; i < PIVOTS_PER_ENTRY; i++) begin
+      route(1, 1'b0, base_vrf + 12'(i), 24, addr, 16'h5000 + 16'(i));
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+    wait_cycles(20);
+
+    vrf = base_vrf + 12'(PIVOTS_PER_ENTRY);
+    if (!esplit_node(vrf, addr, node) || !esplit_entry(old_idx)) return;
+    if ((u_dut.u_alloc.l2_taken_q != '0) || (u_dut.u_alloc.l2_release_q != '0)) begin
+      fail_count++;
+      $display("FAIL esplit set-up: l2 rows taken or released with no transaction open");
+      return;
     end
 
-    if ((got != RC_UNCORRECTABLE) || got_change || (cmd_log_rows != 0)) begin
-      fail_count++;
-      $display("FAIL esplit insert v4 vrf=%0d /24: code %s change %0d, %0d log rows, want UNCORRECTABLE change 0",
-               vrf, got.name(), got_change, cmd_log_rows);
-    end
+    esplit_fail_insert(vrf, addr, 16'h5100, "esplit", got, got_change);
+    void'(esplit_writes(old_idx, node, "esplit"));
 
-    // nothing pending, with no commit or abort
-    changed = 0;
-    for (int i = 0; i < L1_N; i++) begin
-      if (l1_upd_entries[i] !== entries_before[i]) begin
-        changed++;
-        $display("FAIL esplit: l1 entry %0d /%0d %h changed: state %s to %s, next_valid %0d to %0d", i,
-                 l1_upd_entries[i].len, l1_upd_entries[i].key, entries_before[i].state.name(),
-                 l1_upd_entries[i].state.name(), entries_before[i].next_valid, l1_upd_entries[i].next_valid);
-      end
-    end
-    taken = 0;
-    released = 0;
-    for (int b = 0; b < L2_BANKS; b++) begin
-      for (int r = 0; r < L2_ROWS; r++) begin
-        if (u_dut.u_alloc.l2_taken_q[b][r]) begin
-          taken++;
-          $display("FAIL esplit: l2 bank %0d row %0d left taken", b, r);
-        end
-        if (u_dut.u_alloc.l2_release_q[b][r]) begin
-          released++;
-          $display("FAIL esplit: l2 bank %0d row %0d left released", b, r);
-        end
-      end
-    end
-    for (int h = 0; h < L3_HALVES; h++) begin
-      for (int r = 0; r < L3_ROWS; r++) begin
-        if (u_dut.u_alloc.l3_taken_q[h][r]) taken++;
-        if (u_dut.u_alloc.l3_release_q[h][r]) released++;
-      end
-    end
-    if ((changed != 0) || (taken != 0) || (released != 0) || (u_dut.u_alloc.l2_free_q != l2_free_before)) begin
+    // nothing pending at the answer, with no commit or abort to come
+    if (!answer_settle_idle || (answer_l1_changed != 0) || (answer_maps_changed != 0) ||
+        (answer_dirty_rows != 0)) begin
       fail_count++;
-      $display("FAIL esplit: the failed insert left %0d l1 entries changed, %0d rows taken, %0d released", changed,
-               taken, released);
+      $display("FAIL esplit at the answer: settle idle %0d, %0d l1 entries changed, %0d map changes, %0d free rows with pivots",
+               answer_settle_idle, answer_l1_changed, answer_maps_changed, answer_dirty_rows);
     end
     check_maps();
+    wait_cycles(100);
+
+    // the same insert with nothing armed splits the entry and succeeds
+    watch_l1_idx.delete();
+    watch_l1_entry.delete();
+    watch_l2_bank.delete();
+    watch_l2_row.delete();
+    cmd_watch = 1'b1;
+    route(1, 1'b0, vrf, 24, addr, 16'h5100);
+    cmd_watch = 1'b0;
+    split_written = 1'b0;
+    old_written = 1'b0;
+    foreach (watch_l1_idx[i]) begin
+      if (watch_l1_idx[i] == old_idx) old_written = 1'b1;
+      if ((watch_l1_entry[i].state == ST_PEND_ADD) && !watch_l1_entry[i].ipv6 &&
+          (int'(watch_l1_entry[i].len) == pkey_len(node)) && (watch_l1_entry[i].key == node[75:0])) begin
+        split_written = 1'b1;
+      end
+    end
+    if (!split_written || !old_written) begin
+      fail_count++;
+      $display("FAIL esplit again: new entry /%0d %h written %0d, old entry %0d written %0d", pkey_len(node),
+               node[75:0], split_written, old_idx, old_written);
+    end
+    commit();
+    lookup_sweep("esplit again");
+    wait_cycles(100);
+  endtask
+
+  // banks of the two packs of an entry split by the rule for a new row (most free rows, the lower bank on a
+  // tie, the reserve kept), the remaining pivots' pack first; returns the banks of the moved pivots' pack
+  function automatic bit [L2_BANKS-1:0] pack_banks(input int count[L2_BANKS], input int stay_rows,
+                                                   input int go_rows);
+    bit [L2_BANKS-1:0] used;
+    int avail[L2_BANKS];
+    avail = count;
+    used = '0;
+    for (int pack = 0; pack < 2; pack++) begin
+      used = '0;
+      for (int k = 0; k < ((pack == 0) ? stay_rows : go_rows); k++) begin
+        int best;
+        best = -1;
+        for (int b = 0; b < L2_BANKS; b++) begin
+          if (!used[b] && (avail[b] > L2_RESERVE) && ((best < 0) || (avail[b] > avail[best]))) best = b;
+        end
+        if (best >= 0) begin
+          used[best] = 1'b1;
+          avail[best]--;
+        end
+      end
+    end
+    return used;
+  endfunction
+
+  // a vrf whose pivot lies in a bank that the moved pivots' pack will use once that bank has given one more row
+  // to the copy of the vrf's row; the second round of the split then takes the copy's row again
+  function automatic bit hole_vrf(input pkey_t node, output bit [11:0] hole);
+    pkey_t list[$];
+    int count[L2_BANKS];
+    int go_pivots;
+    int stay_rows;
+    int go_rows;
+    int want;
+    hole = '0;
+    entry_pivots(make_pkey(1'b0, 0, '0), list);
+    go_pivots = 0;
+    foreach (list[i]) begin
+      if (covers(node, 1'b0, list[i][75:0], pkey_len(list[i]))) go_pivots++;
+    end
+    stay_rows = (list.size() - go_pivots + L2_PIVOTS - 1) / L2_PIVOTS;
+    go_rows = (go_pivots + L2_PIVOTS - 1) / L2_PIVOTS;
+    for (int b = 0; b < L2_BANKS; b++) count[b] = $countones(u_dut.u_alloc.l2_free_q[b]);
+    want = -1;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      int trial[L2_BANKS];
+      bit [L2_BANKS-1:0] go;
+      trial = count;
+      trial[b]--;
+      go = pack_banks(trial, stay_rows, go_rows);
+      if ((want < 0) && go[b]) want = b;
+    end
+    foreach (list[i]) begin
+      int bank;
+      int row;
+      int slot;
+      if ((want >= 0) && pivot_place(list[i], bank, row, slot) && (bank == want)) begin
+        hole = list[i][75:64];
+        $display("esplit txn: free rows %p, a free slot in bank %0d puts that bank in the moved pack", count, want);
+        return 1'b1;
+      end
+    end
+    fail_count++;
+    $display("FAIL esplit txn set-up: no bank with free rows %p serves both the copy and the moved pack", count);
+    return 1'b0;
+  endfunction
+
+  // the failed split inside an open transaction whose earlier insert copied one row of the entry on write; the
+  // take-back must leave that row taken with its own words, also when the split's second round wrote it again
+  // (reuse chooses the set-up that leads there), and the transaction must then commit or abort cleanly
+  task automatic case_esplit_fail_txn(input bit end_abort, input bit reuse);
+    bit [11:0] base_vrf;
+    bit [11:0] vrf;
+    int count;
+    bit [11:0] fill_vrf;
+    bit [11:0] inside_vrf;
+    bit [11:0] outside_vrf;
+    bit [63:0] addr;
+    bit [63:0] more_addr;
+    pkey_t node;
+    int old_idx;
+    int new_write;
+    int released;
+    bit reused;
+    bit found_in;
+    bit found_out;
+    kc_lpm_l1_ver_t ver;
+    kc_rcode_e got;
+    bit got_change;
+    pkey_t list[$];
+    rkey_t mine[$];
+    string tag;
+
+    tag = $sformatf("esplit txn %s%s", end_abort ? "abort" : "commit", reuse ? " reuse" : "");
+    base_vrf = 12'h400;
+    vrf = base_vrf + 12'(PIVOTS_PER_ENTRY);
+    addr = 64'h0a0a_0a00_0000_0000;
+    more_addr = 64'h0a0a_0a10_0000_0000;
+
+    // 63 committed vrf pivots; inserted in order they leave the free slot at the end of the last row, otherwise
+    // the slot is made in a chosen bank by a delete
+    // the loop bound is kept out of reach of the unroller, which would copy the inlined route task 64 times
+    count = reuse ? PIVOTS_PER_ENTRY : (PIVOTS_PER_ENTRY - 1);
+    for (int i = 0; i < count; i++) begin
+      route(1, 1'b0, base_vrf + 12'(i), 24, addr, 16'h5200 + 16'(i));
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+    fill_vrf = base_vrf + 12'(PIVOTS_PER_ENTRY - 1);
+    if (reuse) begin
+      if (!esplit_node(vrf, addr, node) || !hole_vrf(node, fill_vrf)) return;
+      route1(0, 1'b0, fill_vrf, 24, addr, 16'h0);
+    end
+    wait_cycles(20);
+
+    // the 64th pivot, in the open transaction, fills the free slot by a copy of its row
+    route(1, 1'b0, fill_vrf, 24, addr, 16'h5200 + 16'(fill_vrf - base_vrf));
+    if (!esplit_node(vrf, addr, node) || !esplit_entry(old_idx)) return;
+    private_bank.delete();
+    private_row.delete();
+    private_words.delete();
+    ver = l1_open_version(l1_upd_entries[old_idx], ctrl_all_parity);
+    for (int b = 0; b < L2_BANKS; b++) begin
+      if (u_dut.u_alloc.l2_taken_q[b][ver.row[b]]) begin
+        private_bank.push_back(b);
+        private_row.push_back(int'(ver.row[b]));
+        private_words.push_back(l2_shadow[b][ver.row[b]]);
+      end
+    end
+    released = $countones(u_dut.u_alloc.l2_release_q);
+    if ((private_bank.size() != 1) || (released != 1)) begin
+      fail_count++;
+      $display("FAIL %s set-up: %0d private rows and %0d released rows after the copy, want 1 and 1", tag,
+               private_bank.size(), released);
+      return;
+    end
+
+    esplit_fail_insert(vrf, addr, 16'h5300, tag, got, got_change);
+    new_write = esplit_writes(old_idx, node, tag);
+    reused = 1'b0;
+    if (new_write >= 0) begin
+      reused = watch_l1_entry[new_write].cur.row_valid[private_bank[0]] &&
+          (int'(watch_l1_entry[new_write].cur.row[private_bank[0]]) == private_row[0]);
+    end
+    $display("%s: the second round %s the private row (bank %0d row %0d)", tag,
+             reused ? string'("reused") : string'("did not reuse"), private_bank[0], private_row[0]);
+    if ((new_write >= 0) && (reused != reuse)) begin
+      fail_count++;
+      $display("FAIL %s set-up: private row reused %0d, want %0d", tag, reused, reuse);
+    end
+
+    // the transaction as before the insert, and its private row with its own words
+    if ((answer_l1_changed != 0) || (answer_maps_changed != 0) || (answer_private_wrong != 0)) begin
+      fail_count++;
+      $display("FAIL %s at the answer: %0d l1 entries changed, %0d map changes, %0d private rows wrong", tag,
+               answer_l1_changed, answer_maps_changed, answer_private_wrong);
+    end
+
+    // one more route in a vrf of each half of the split that was taken back
+    found_in = 1'b0;
+    found_out = 1'b0;
+    inside_vrf = base_vrf;
+    outside_vrf = base_vrf;
+    entry_pivots(make_pkey(1'b0, 0, '0), list);
+    foreach (list[i]) begin
+      if (!found_in && covers(node, 1'b0, list[i][75:0], pkey_len(list[i]))) begin
+        inside_vrf = list[i][75:64];
+        found_in = 1'b1;
+      end
+      if (!found_out && !covers(node, 1'b0, list[i][75:0], pkey_len(list[i]))) begin
+        outside_vrf = list[i][75:64];
+        found_out = 1'b1;
+      end
+    end
+    if (!found_in || !found_out) begin
+      fail_count++;
+      $display("FAIL %s: no vrf pivot on %s side of the node", tag, found_in ? "the remaining" : "the moved");
+    end
+    route(1, 1'b0, inside_vrf, 28, more_addr, 16'h5400);
+    route(1, 1'b0, outside_vrf, 28, more_addr, 16'h5401);
+    if (end_abort) abort();
+    else commit();
+    lookup_sweep(tag);
+
+    // take-down, so that the next variant starts from the same table
+    foreach (open_set[k]) begin
+      if (!k[83] && (k[82:71] >= base_vrf) && (k[82:71] <= vrf)) mine.push_back(k);
+    end
+    foreach (mine[i]) begin
+      route(0, 1'b0, mine[i][82:71], int'(mine[i][70:64]), mine[i][63:0], 16'h0);
+      if ((i % 8) == 7) commit();
+    end
+    commit();
+    for (int i = 0; i < L1_N; i++) begin
+      if ((l1_upd_entries[i].state != ST_EMPTY) && !l1_upd_entries[i].ipv6) begin
+        fail_count++;
+        $display("FAIL %s take-down: ipv4 l1 entry %0d /%0d %h left with no ipv4 route", tag, i,
+                 l1_upd_entries[i].len, l1_upd_entries[i].key);
+      end
+    end
     wait_cycles(100);
   endtask
 
@@ -2630,7 +3019,18 @@ module kc_upd_lpm_tb;
     wait_cycles(100);
   endtask
 
+  task automatic verdict();
+    if (fail_count == 0) begin
+      $display("PASS kc_upd_lpm_tb%s%s", (run_name == "") ? "" : " ", run_name);
+      $finish;
+    end else begin
+      $display("FAIL kc_upd_lpm_tb%s%s: %0d failures", (run_name == "") ? "" : " ", run_name, fail_count);
+      $fatal(1);
+    end
+  endtask
+
   initial begin
+    run_name = "";
     evac_watch = 1'b0;
     flip_armed = 1'b0;
     flip_done = 1'b0;
@@ -2674,44 +3074,41 @@ module kc_upd_lpm_tb;
     lkp_run = 1'b1;
 
     if ($test$plusargs("fill")) begin
+      run_name = "fill";
       fill_run();
-      if (fail_count == 0) begin
-        $display("PASS kc_upd_lpm_tb fill");
-      end else begin
-        $display("FAIL kc_upd_lpm_tb fill: %0d failures", fail_count);
-        $fatal(1);
-      end
-      $finish;
+      verdict();
     end
 
     route1(1, 1, 12'd1, 16, 64'h2001_0000_0000_0000, 16'h0001);
     set_split(4096, split_expect(4096));
 
     if ($test$plusargs("esplit_fail_only")) begin
+      run_name = "esplit_fail";
       case_esplit_fail();
-      if (fail_count == 0) begin
-        $display("PASS kc_upd_lpm_tb esplit_fail");
-      end else begin
-        $display("FAIL kc_upd_lpm_tb esplit_fail: %0d failures", fail_count);
-        $fatal(1);
-      end
-      $finish;
+      verdict();
+    end
+
+    // the split is taken back with and without a second round over the private row, then committed or aborted;
+    // the variants share one call site because every task call is inlined
+    if ($test$plusargs("esplit_fail_txn_only")) begin
+      bit [1:0] variants[$] = '{2'b01, 2'b11, 2'b00, 2'b10};
+      run_name = "esplit_fail_txn";
+      foreach (variants[i]) case_esplit_fail_txn(variants[i][1], variants[i][0]);
+      verdict();
     end
 
     // the soft-error cases of the evacuation alone, on a table holding only their own routes
     if ($test$plusargs("evac_flip_only")) begin
+      run_name = "evac_flip";
       case_evac_flip(1'b0);
       case_evac_flip(1'b1);
-      if (fail_count == 0) begin
-        $display("PASS kc_upd_lpm_tb evac_flip");
-      end else begin
-        $display("FAIL kc_upd_lpm_tb evac_flip: %0d failures", fail_count);
-        $fatal(1);
-      end
-      $finish;
+      verdict();
     end
     case_empty();
-    if ($test$plusargs("empty_only")) $finish;
+    if ($test$plusargs("empty_only")) begin
+      run_name = "empty";
+      verdict();
+    end
     case_defaults();
     case_errors();
     case_bucket_full();
@@ -2757,13 +3154,7 @@ module kc_upd_lpm_tb;
       fail_count++;
       $display("FAIL coverage: a result code or the lookup hits were not reached");
     end
-    if (fail_count == 0) begin
-      $display("PASS kc_upd_lpm_tb");
-    end else begin
-      $display("FAIL kc_upd_lpm_tb: %0d failures", fail_count);
-      $fatal(1);
-    end
-    $finish;
+    verdict();
   end
 
 endmodule
