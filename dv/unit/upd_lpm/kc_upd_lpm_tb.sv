@@ -235,6 +235,7 @@ module kc_upd_lpm_tb;
   kc_lpm_l1_entry_t watch_l1_entry[$];
   int watch_l2_bank[$];
   int watch_l2_row[$];
+  kc_lpm_l2_row_t watch_l2_data[$];
 
   // engine state before a failed command and in the cycle it answers
   kc_lpm_l1_entry_t before_l1[L1_N];
@@ -682,6 +683,7 @@ module kc_upd_lpm_tb;
       if (cmd_watch && l2_req[b] && l2_gnt[b] && l2_write[b]) begin
         watch_l2_bank.push_back(b);
         watch_l2_row.push_back(int'(l2_row[b]));
+        watch_l2_data.push_back(l2_wdata[b]);
       end
     end
   end
@@ -2440,7 +2442,8 @@ module kc_upd_lpm_tb;
         n++;
         $display("FAIL %s: private l2 bank %0d row %0d taken %0d, words %s", tag, private_bank[i],
                  private_row[i], u_dut.u_alloc.l2_taken_q[private_bank[i]][private_row[i]],
-                 (l2_shadow[private_bank[i]][private_row[i]] === private_words[i]) ? "kept" : "changed");
+                 (l2_shadow[private_bank[i]][private_row[i]] === private_words[i]) ? string'("kept") :
+                 string'("changed"));
       end
     end
     return n;
@@ -2546,6 +2549,7 @@ module kc_upd_lpm_tb;
     watch_l1_entry.delete();
     watch_l2_bank.delete();
     watch_l2_row.delete();
+    watch_l2_data.delete();
     cmd_watch = 1'b1;
     fork
       send(OP_LPM_INSERT, 1'b0, vrf, 24, addr, nh, 0, got, got_change);
@@ -2561,7 +2565,8 @@ module kc_upd_lpm_tb;
   endtask
 
   // the split ran and its first row write, the one that took the error, is a row of the old entry after it;
-  // returns the index of the new entry's write among the watched ones
+  // returns the index of the new entry's write among the watched ones. The first write of each entry is the
+  // split's own, because a take-back writes both entries again
   function automatic int esplit_writes(input int old_idx, input pkey_t node, input string tag);
     int old_write;
     int new_write;
@@ -2573,8 +2578,8 @@ module kc_upd_lpm_tb;
     old_write = -1;
     new_write = -1;
     foreach (watch_l1_idx[i]) begin
-      if (watch_l1_idx[i] == old_idx) old_write = i;
-      if (!watch_l1_entry[i].ipv6 && (int'(watch_l1_entry[i].len) == pkey_len(node)) &&
+      if ((old_write < 0) && (watch_l1_idx[i] == old_idx)) old_write = i;
+      if ((new_write < 0) && !watch_l1_entry[i].ipv6 && (int'(watch_l1_entry[i].len) == pkey_len(node)) &&
           (watch_l1_entry[i].key == node[75:0])) begin
         new_write = i;
       end
@@ -2651,6 +2656,7 @@ module kc_upd_lpm_tb;
     watch_l1_entry.delete();
     watch_l2_bank.delete();
     watch_l2_row.delete();
+    watch_l2_data.delete();
     cmd_watch = 1'b1;
     route(1, 1'b0, vrf, 24, addr, 16'h5100);
     cmd_watch = 1'b0;
@@ -2699,19 +2705,27 @@ module kc_upd_lpm_tb;
   endfunction
 
   // a vrf whose pivot lies in a bank that the moved pivots' pack will use once that bank has given one more row
-  // to the copy of the vrf's row; the second round of the split then takes the copy's row again
+  // to the copy of the vrf's row; the second round of the split then takes the copy's row again. The row must
+  // also hold a pivot that stays in the old entry, or the second round could write it with the words it holds
   function automatic bit hole_vrf(input pkey_t node, output bit [11:0] hole);
     pkey_t list[$];
     int count[L2_BANKS];
+    bit [L2_BANKS-1:0] stays;
+    bit [L2_BANKS-1:0] row_bank[pkey_t];
     int go_pivots;
     int stay_rows;
     int go_rows;
     int want;
     hole = '0;
+    stays = '0;
     entry_pivots(make_pkey(1'b0, 0, '0), list);
     go_pivots = 0;
     foreach (list[i]) begin
+      int bank;
+      int row;
+      int slot;
       if (covers(node, 1'b0, list[i][75:0], pkey_len(list[i]))) go_pivots++;
+      else if (pivot_place(list[i], bank, row, slot)) stays[bank] = 1'b1;
     end
     stay_rows = (list.size() - go_pivots + L2_PIVOTS - 1) / L2_PIVOTS;
     go_rows = (go_pivots + L2_PIVOTS - 1) / L2_PIVOTS;
@@ -2723,7 +2737,7 @@ module kc_upd_lpm_tb;
       trial = count;
       trial[b]--;
       go = pack_banks(trial, stay_rows, go_rows);
-      if ((want < 0) && go[b]) want = b;
+      if ((want < 0) && go[b] && stays[b]) want = b;
     end
     foreach (list[i]) begin
       int bank;
@@ -2736,7 +2750,8 @@ module kc_upd_lpm_tb;
       end
     end
     fail_count++;
-    $display("FAIL esplit txn set-up: no bank with free rows %p serves both the copy and the moved pack", count);
+    $display("FAIL esplit txn set-up: no bank with free rows %p and remaining pivots %b serves both the copy and the moved pack",
+             count, stays);
     return 1'b0;
   endfunction
 
@@ -2766,18 +2781,22 @@ module kc_upd_lpm_tb;
     rkey_t mine[$];
     string tag;
 
-    tag = $sformatf("esplit txn %s%s", end_abort ? "abort" : "commit", reuse ? " reuse" : "");
+    tag = end_abort ? "esplit txn abort" : "esplit txn commit";
+    if (reuse) tag = {tag, " reuse"};
     base_vrf = 12'h400;
     vrf = base_vrf + 12'(PIVOTS_PER_ENTRY);
     addr = 64'h0a0a_0a00_0000_0000;
     more_addr = 64'h0a0a_0a10_0000_0000;
 
     // 63 committed vrf pivots; inserted in order they leave the free slot at the end of the last row, otherwise
-    // the slot is made in a chosen bank by a delete
+    // the slot is made in a chosen bank by a delete. For the reuse the vrfs go in from the top, so that the first
+    // row holds pivots that stay in the old entry
     // the loop bound is kept out of reach of the unroller, which would copy the inlined route task 64 times
     count = reuse ? PIVOTS_PER_ENTRY : (PIVOTS_PER_ENTRY - 1);
     for (int i = 0; i < count; i++) begin
-      route(1, 1'b0, base_vrf + 12'(i), 24, addr, 16'h5200 + 16'(i));
+      int v;
+      v = reuse ? (count - 1 - i) : i;
+      route(1, 1'b0, base_vrf + 12'(v), 24, addr, 16'h5200 + 16'(v));
       if ((i % 8) == 7) commit();
     end
     commit();
@@ -2823,6 +2842,18 @@ module kc_upd_lpm_tb;
       fail_count++;
       $display("FAIL %s set-up: private row reused %0d, want %0d", tag, reused, reuse);
     end
+    // the first write of the private row is the second round's, a later one the take-back's
+    if (reused) begin
+      foreach (watch_l2_bank[i]) begin
+        if ((watch_l2_bank[i] == private_bank[0]) && (watch_l2_row[i] == private_row[0])) begin
+          if (watch_l2_data[i] === private_words[0]) begin
+            fail_count++;
+            $display("FAIL %s set-up: the second round wrote the private row with the words it held", tag);
+          end
+          break;
+        end
+      end
+    end
 
     // the transaction as before the insert, and its private row with its own words
     if ((answer_l1_changed != 0) || (answer_maps_changed != 0) || (answer_private_wrong != 0)) begin
@@ -2849,7 +2880,8 @@ module kc_upd_lpm_tb;
     end
     if (!found_in || !found_out) begin
       fail_count++;
-      $display("FAIL %s: no vrf pivot on %s side of the node", tag, found_in ? "the remaining" : "the moved");
+      $display("FAIL %s: no vrf pivot on %s side of the node", tag,
+               found_in ? string'("the remaining") : string'("the moved"));
     end
     route(1, 1'b0, inside_vrf, 28, more_addr, 16'h5400);
     route(1, 1'b0, outside_vrf, 28, more_addr, 16'h5401);
@@ -3020,11 +3052,14 @@ module kc_upd_lpm_tb;
   endtask
 
   task automatic verdict();
+    string name;
+    name = "kc_upd_lpm_tb";
+    if (run_name != "") name = {name, " ", run_name};
     if (fail_count == 0) begin
-      $display("PASS kc_upd_lpm_tb%s%s", (run_name == "") ? "" : " ", run_name);
+      $display("PASS %s", name);
       $finish;
     end else begin
-      $display("FAIL kc_upd_lpm_tb%s%s: %0d failures", (run_name == "") ? "" : " ", run_name, fail_count);
+      $display("FAIL %s: %0d failures", name, fail_count);
       $fatal(1);
     end
   endtask
