@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, each working concrete cases through it
 step by step. Every fault they could show is listed here with its fix and the test or run that covers it. A second
 review of the plan added the cases R2-1 to R2-5, and the allocator and placement models added CR-1 and CR-2. A review
-of the code after the fourth landing added CR-4 to CR-13, and a review of the paths that free ALPM rows added CR-14. A
-row whose test is not written yet, or whose test still fails, says so, and the README's known-issues list carries it.
+of the code after the fourth landing added CR-4 to CR-13, a review of the paths that free ALPM rows added CR-14, and
+a review of every path on which a command writes and then fails added CR-15. A row whose test is not written yet, or
+whose test still fails, says so, and the README's known-issues list carries it.
 
 .. list-table::
    :header-rows: 1
@@ -251,9 +252,21 @@ row whose test is not written yet, or whose test still fails, says so, and the R
      - The find scans 16 entries a cycle.
      - ``dv/unit/upd_acl``, ``acl_groups``, ``acl_random``, ``acl_layouts``.
    * - CR-14
-     - An ``LPM_INSERT`` splits its full L1 entry, and the first L2 row the split writes turns uncorrectable. The
-       insert starts again on the split entries, fails with ``UNCORRECTABLE`` and no change, and nothing commits or
-       aborts the split. The next commit of any command makes it current.
+     - An ``LPM_INSERT`` splits its full L1 entry, and a word it reads as it starts again on the split entries is
+       uncorrectable (the first L2 row the split writes, or its bucket read again). It fails with ``UNCORRECTABLE``
+       and no change, and nothing commits or aborts the split. The next commit of any command makes it current.
      - high
-     - None yet. The split must be taken back like a failed evacuation's copies.
-     - ``unit_upd_lpm_esplit_fail``, which fails and is listed in ``known_fail.list``.
+     - The insert takes the split back before it answers. Both L1 entries are written back (the new one empty), the
+       old entry's private rows are rewritten from the words the split read, the rows of both packs are freed, the
+       private rows taken again and the committed rows kept. Outside a transaction the freed rows are written empty
+       before the answer.
+     - ``unit_upd_lpm_esplit_fail``, ``unit_upd_lpm_esplit_fail_txn``, ``lpm_esplit_fail``.
+   * - CR-15
+     - A cuckoo chain is rolled back from a depth of 2 or more, and the row write that put a displaced entry into its
+       new slot took an uncorrectable error. The rollback reads that word, writes it back to the entry's old place as
+       a valid entry with fresh ECC and copies it into a move-reserve stash entry, and the insert answers
+       ``CHAIN_TOO_LONG``.
+     - high
+     - None yet. The rollback needs the displaced entries from a copy the chain keeps, or must leave the word
+       uncorrectable and answer ``UNCORRECTABLE``.
+     - No test yet. Found by reading ``kc_upd_em_seq.sv``.

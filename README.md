@@ -10,8 +10,8 @@ Every lookup engine and every maintenance function of the first release is in RT
 builder, exact match, ALPM, ACL, the result merge, multi-command transactions, idle aging with a guaranteed share of
 the maintenance ports, `AUDIT` with scrub, hit bits for the EM and ACL tables, and `SET_SPLIT` with evacuation of live
 buckets. What is not finished for release 1.0 is in [Known issues](#known-issues): the audit's clearing of
-uncorrectable ALPM words, an insert that keeps its L1 entry split when it fails on an uncorrectable word, the timing
-of ten children and of the top, layout, and the RTL fills of most route sets.
+uncorrectable ALPM words, the rollback of a cuckoo chain across an uncorrectable word, the timing of ten children
+and of the top, layout, and the RTL fills of most route sets.
 
 ## Block diagram
 
@@ -150,14 +150,13 @@ Features and checks not finished for release 1.0:
   from it, is specified in `doc/interface.rst` (Clearing LPM words) but not built. The audit reports such words and
   leaves them as stored, so `audit_repair` fails. One uncorrectable pivot also blocks every later command in its L1
   entry until it is rewritten, and every later `SET_SPLIT` that evacuates its family answers `UNCORRECTABLE`.
-- An `LPM_INSERT` that splits its L1 entry and then fails when it starts again on the split entries answers with
-  no change, as the specification requires, but keeps the split. The old entry keeps its next version, the new entry
-  stays pending, and the L2 rows of the split stay taken and the old rows released, although no commit or abort
-  follows a failed command outside a transaction. Read from the RTL and not simulated: the next commit of any
-  command makes the split current with the uncorrectable row, an `AUDIT` of L2 before it counts the moved pivots
-  twice, and a later `SET_SPLIT` that fails in its move pass frees the taken rows. `unit_upd_lpm_esplit_fail` reaches this with an uncorrectable pivot
-  injected into the first row the split writes. Only an uncorrectable word in a row the split has just written
-  leads here, because every other failure is found before the split writes.
+- A cuckoo chain that is rolled back reads every displaced entry it puts back from the slot the chain wrote it to.
+  When that word is uncorrectable (the chain's row write took an armed injection, or a soft error hit it), the
+  rollback from a depth of 2 or more writes the decoded word back to the entry's old place as a valid entry with
+  fresh ECC and into a move-reserve stash copy, so a committed key is replaced by one that reads clean, and the
+  insert answers `CHAIN_TOO_LONG` as if nothing had changed. This was found by reading `kc_upd_em_seq.sv` and has not
+  been simulated. The mend needs the displaced entries from a copy the chain keeps, or a rollback that leaves the
+  word uncorrectable and answers `UNCORRECTABLE` (design review CR-15).
 - Timing: 12 of the 22 children of `kc_alpm` are synthesized and timed on this release, every one with positive
   setup and hold slack before placement. `kc_tmem`, `kc_tmem_lpm`, `kc_tmem_acl`, `kc_lpm_l1`, `kc_acl_ovf`,
   `kc_upd_audit`, `kc_upd_audit_mux`, `kc_upd_acl`, `kc_upd_ctrl` and `kc_upd_lpm` are not timed, and the top was
@@ -213,7 +212,7 @@ Features and checks not finished for release 1.0:
   top-level aging tests check a looser bound than the specification's.
 - Rule IDs are unique only among rules with the same match. Two ACL rules with different matches and one rule ID can
   both win a tie, and the answer then names either.
-- `kc_upd_lpm.sv` (1,278 lines), `kc_upd_lpm_plan.sv` (680 lines) and `kc_upd_ctrl.sv` (634 lines) are longer than
+- `kc_upd_lpm.sv` (1,316 lines), `kc_upd_lpm_plan.sv` (680 lines) and `kc_upd_ctrl.sv` (634 lines) are longer than
   the house limit of about 600 lines.
 - The protocol models leave out the rehash cursor and generation bit, all-or-nothing transactions, chains of more
   than one move, 144-bit entries and L2 copy-on-write (see `doc/protocol.rst`).
@@ -225,5 +224,3 @@ Tests that fail and are listed in `dv/tests/cases/known_fail.list`:
 - `chain_bound_max_s1`: a new directed case for the cover point `c_chain_bound_max` (a chain placed after exactly 64
   moves). Its own set-up search for such a chain ends after no displacement, so it fails before it checks the
   block. Its twin `chain_no_victim_s1` (`c_rollback_no_victim`) passes.
-- `unit_upd_lpm_esplit_fail`: an insert whose entry split is followed by an `UNCORRECTABLE` failure leaves the
-  split pending, against the rule that a failed command changes nothing.
