@@ -291,6 +291,8 @@ module kc_upd_lpm_chk
       (lpm_ctrl_code == RC_OK));
   c_table_full :
   cover property (lpm_ctrl_done && (lpm_ctrl_code == RC_TABLE_FULL));
+  c_unsplit :
+  cover property (state_q == LPM_UNSPLIT_WAIT);
   c_abort_row :
   cover property (ctrl_lpm_settle_valid && lpm_ctrl_settle_ready && ctrl_all_settle_abort);
 
