@@ -223,6 +223,11 @@ module kc_upd_lpm_tb;
   int flip_slot;
   bit flip_vrfs[bit [11:0]];
   bit flip_v6_quiet;
+  bit flip_at_esplit;
+
+  // states of one watched command, in the order they are entered
+  bit state_watch;
+  kc_upd_lpm_state_e state_trail[$];
 
   // table words as written through the maintenance ports, for the count of live words after a settle
   kc_lpm_l2_row_t l2_shadow[L2_BANKS][L2_ROWS];
@@ -669,6 +674,12 @@ module kc_upd_lpm_tb;
   end
 
   always @(posedge clk) begin
+    if (state_watch && ((state_trail.size() == 0) || (state_trail[$] != u_dut.state_q))) begin
+      state_trail.push_back(u_dut.state_q);
+    end
+  end
+
+  always @(posedge clk) begin
     if (inj_taken) begin
       inj_seen <= 1'b1;
     end
@@ -745,8 +756,10 @@ module kc_upd_lpm_tb;
     endcase
   endtask
 
+  // the entry split trigger flips the word after the insert has read its bucket and before the restart reads it
   always @(posedge clk) begin
-    if (flip_armed && u_dut.evac_pick) begin
+    if (flip_armed && (flip_at_esplit ? ((u_dut.state_q >= LPM_ESPLIT_OLD) && (u_dut.state_q <= LPM_ESPLIT_NEW_WAIT)) :
+                       u_dut.evac_pick)) begin
       flip_codeword();
       flip_armed <= 1'b0;
       flip_done  <= 1'b1;
@@ -2908,6 +2921,175 @@ module kc_upd_lpm_tb;
     wait_cycles(100);
   endtask
 
+  // path of the failed insert: a bucket split walk, one entry split, then after the restart a bucket read and
+  // a plan that fails into the take-back
+  function automatic int bucket_fail_path(input string tag);
+    int walk_at;
+    int split_at;
+    int restart_at;
+    int read_at;
+    int undo_at;
+    int splits_run;
+    string trail;
+    walk_at = -1;
+    split_at = -1;
+    restart_at = -1;
+    read_at = -1;
+    undo_at = -1;
+    splits_run = 0;
+    foreach (state_trail[i]) begin
+      if ((walk_at < 0) && (state_trail[i] == LPM_SPLIT_WALK)) walk_at = i;
+      if (state_trail[i] == LPM_ESPLIT_OLD) splits_run++;
+      if ((split_at < 0) && (state_trail[i] == LPM_ESPLIT_OLD)) split_at = i;
+      if ((split_at >= 0) && (restart_at < 0) && (state_trail[i] == LPM_DECODE)) restart_at = i;
+      if ((restart_at >= 0) && (read_at < 0) && (state_trail[i] == LPM_L3_READ)) read_at = i;
+      if ((undo_at < 0) && (state_trail[i] == LPM_UNSPLIT_OLD)) undo_at = i;
+    end
+    if ((walk_at >= 0) && (split_at > walk_at) && (splits_run == 1) && (restart_at > split_at) &&
+        (read_at > restart_at) && (undo_at > read_at) && (state_trail[undo_at-1] == LPM_PLAN)) begin
+      return 0;
+    end
+    trail = "";
+    foreach (state_trail[i]) trail = {trail, " ", state_trail[i].name()};
+    $display("FAIL %s set-up: not a bucket split, entry split and failed plan after the restart:%s", tag, trail);
+    return 1;
+  endfunction
+
+  // a full bucket whose split needs a new pivot in a full entry, so the entry splits first; one word of the
+  // bucket turns uncorrectable during the entry split, the restarted insert fails in its plan, and the split
+  // is taken back before the answer
+  task automatic case_esplit_fail_bucket();
+    bit [11:0] base_vrf;
+    bit [11:0] other_vrf;
+    bit [63:0] addr;
+    bit [63:0] last_addr;
+    pkey_t mine;
+    bit found;
+    int old_idx;
+    int held;
+    int trail_wrong;
+    rkey_t list[$];
+    pkey_t pivots[$];
+    route_t steps[$];
+    kc_rcode_e got;
+    bit got_change;
+    string tag;
+
+    tag = "esplit bucket";
+    base_vrf = 12'h400;
+    other_vrf = base_vrf + 12'h20;
+    addr = 64'h0a0a_0a00_0000_0000;
+    last_addr = 64'h0a0a_1000_0000_0000;
+    private_bank.delete();
+    private_row.delete();
+    private_words.delete();
+    flip_vrfs[base_vrf] = 1'b1;
+
+    // 64 vrf pivots under the ipv4 entry of length 0, then 15 more routes in the first vrf
+    for (int i = 0; i < PIVOTS_PER_ENTRY; i++) begin
+      route_t r;
+      r = '{ipv6: 1'b0, vrf: base_vrf + 12'(i), len: 7'd24, addr: addr, nexthop: 16'h5600 + 16'(i)};
+      steps.push_back(r);
+    end
+    for (int i = 0; i < L3_SLOTS; i++) begin
+      route_t r;
+      r = '{ipv6: 1'b0, vrf: base_vrf, len: 7'd24, addr: 64'h0a0a_0000_0000_0000 | (64'(i) << 40),
+            nexthop: 16'h5700 + 16'(i)};
+      if (r.addr != addr) steps.push_back(r);
+    end
+    // a queue bound keeps the unroller from copying the inlined route task per step
+    foreach (steps[i]) begin
+      route(1, 1'b0, steps[i].vrf, 24, steps[i].addr, steps[i].nexthop);
+      if (((i % 8) == 7) || (i == PIVOTS_PER_ENTRY - 1)) commit();
+    end
+    commit();
+    wait_cycles(20);
+
+    // the full bucket of the first vrf and the full entry
+    found = 1'b0;
+    foreach (pv_o[p]) begin
+      if (!p[83] && (pkey_len(p) == VRF_W) && (p[75:64] == base_vrf) && (pv_o[p].bkt >= 0)) begin
+        mine = p;
+        found = 1'b1;
+      end
+    end
+    if (!esplit_entry(old_idx)) return;
+    bucket_routes(mine, list);
+    entry_pivots(make_pkey(1'b0, 0, '0), pivots);
+    if (!found || (list.size() != L3_SLOTS) || (pivots.size() != PIVOTS_PER_ENTRY) ||
+        (u_dut.u_alloc.l2_taken_q != '0) || (u_dut.u_alloc.l2_release_q != '0)) begin
+      fail_count++;
+      $display("FAIL %s set-up: bucket of vrf %0d found %0d with %0d routes, %0d pivots in the entry, or l2 rows held",
+               tag, base_vrf, found, list.size(), pivots.size());
+      return;
+    end
+
+    // a live word of the bucket, in the half it lives in
+    flip_l2 = 1'b0;
+    flip_unit = pv_o[mine].bkt % 2;
+    flip_row = pv_o[mine].bkt / 2;
+    flip_slot = -1;
+    for (int s = 0; s < L3_SLOTS; s++) begin
+      if ((flip_slot < 0) && (l3_shadow[flip_unit][flip_row][s].state == ST_VALID)) flip_slot = s;
+    end
+    if (flip_slot < 0) begin
+      fail_count++;
+      $display("FAIL %s set-up: bucket %0d holds no route word", tag, pv_o[mine].bkt);
+      return;
+    end
+
+    // the 17th route, with the engine state copied before it and checked in the cycle it answers
+    @(negedge clk);
+    before_l1 = l1_upd_entries;
+    maps_copy();
+    state_trail.delete();
+    flip_done = 1'b0;
+    flip_at_esplit = 1'b1;
+    flip_armed = 1'b1;
+    state_watch = 1'b1;
+    fork
+      send(OP_LPM_INSERT, 1'b0, base_vrf, 24, last_addr, 16'h5800, 0, got, got_change);
+      watch_answer(tag, 1'b1);
+    join
+    state_watch = 1'b0;
+    flip_armed = 1'b0;
+    flip_at_esplit = 1'b0;
+    if (!flip_done) begin
+      fail_count++;
+      $display("FAIL %s set-up: the word was not flipped during an entry split", tag);
+    end
+    trail_wrong = bucket_fail_path(tag);
+    fail_count += trail_wrong;
+    if ((got != RC_UNCORRECTABLE) || got_change || (cmd_log_rows != 0)) begin
+      fail_count++;
+      $display("FAIL %s insert v4 vrf=%0d /24: code %s change %0d, %0d log rows, want UNCORRECTABLE change 0", tag,
+               base_vrf, got.name(), got_change, cmd_log_rows);
+    end
+    if (!answer_settle_idle || (answer_l1_changed != 0) || (answer_maps_changed != 0) ||
+        (answer_dirty_rows != 0)) begin
+      fail_count++;
+      $display("FAIL %s at the answer: settle idle %0d, %0d l1 entries changed, %0d map changes, %0d free rows with pivots",
+               tag, answer_settle_idle, answer_l1_changed, answer_maps_changed, answer_dirty_rows);
+    end
+    check_maps();
+    wait_cycles(100);
+
+    // the word stays bad; the other vrfs of the entry still answer and take routes
+    lookup_sweep({tag, " with the bad word"});
+    route(1, 1'b0, other_vrf, 24, 64'h0a0a_2000_0000_0000, 16'h5900);
+    commit();
+    lookup_sweep({tag, " after a route of another vrf"});
+
+    // the word is flipped back, after which the same insert splits the entry and succeeds
+    flip_codeword();
+    flip_vrfs.delete(base_vrf);
+    wait_cycles(LKP_DEPTH);
+    route(1, 1'b0, base_vrf, 24, last_addr, 16'h5800);
+    commit();
+    lookup_sweep({tag, " again"});
+    wait_cycles(100);
+  endtask
+
   // the l2 row and slot of a pivot in the current version of its entry
   function automatic bit pivot_place(input pkey_t p, output int bank, output int row, output int slot);
     for (int i = 0; i < L1_N; i++) begin
@@ -3070,6 +3252,8 @@ module kc_upd_lpm_tb;
     flip_armed = 1'b0;
     flip_done = 1'b0;
     flip_v6_quiet = 1'b0;
+    flip_at_esplit = 1'b0;
+    state_watch = 1'b0;
     lkp_run = 1'b0;
     fill_mode = 1'b0;
     cmd_watch = 1'b0;
@@ -3120,6 +3304,12 @@ module kc_upd_lpm_tb;
     if ($test$plusargs("esplit_fail_only")) begin
       run_name = "esplit_fail";
       case_esplit_fail();
+      verdict();
+    end
+
+    if ($test$plusargs("esplit_fail_bucket_only")) begin
+      run_name = "esplit_fail_bucket";
+      case_esplit_fail_bucket();
       verdict();
     end
 
