@@ -260,7 +260,8 @@ whose test still fails, says so, and the README's known-issues list carries it.
        old entry's private rows are rewritten from the words the split read, the rows of both packs are freed, the
        private rows taken again and the committed rows kept. Outside a transaction the freed rows are written empty
        before the answer.
-     - ``unit_upd_lpm_esplit_fail``, ``unit_upd_lpm_esplit_fail_txn``, ``lpm_esplit_fail``.
+     - ``unit_upd_lpm_esplit_fail``, ``unit_upd_lpm_esplit_fail_txn``, ``unit_upd_lpm_esplit_fail_bucket``,
+       ``lpm_esplit_fail``.
    * - CR-15
      - A cuckoo chain is rolled back from a depth of 2 or more, and the row write that put a displaced entry into its
        new slot took an uncorrectable error. The rollback reads that word, writes it back to the entry's old place as
