@@ -278,6 +278,7 @@ module kc_upd_lpm
   logic                                                      esplit_made_q;
   logic                                                      unsplit_old;
   logic                                                      unsplit_new;
+  logic                                                      unsplit_done;
   logic                                                      unsplit_drop;
   logic                                                      esplit_l2_restore;
   logic               [L2_BANK_IDX_W-1:0]                    esplit_l2_restore_bank;
@@ -455,7 +456,7 @@ module kc_upd_lpm
       LPM_UNSPLIT_OLD: state_d = LPM_UNSPLIT_NEW;
       LPM_UNSPLIT_NEW: state_d = LPM_UNSPLIT_WAIT;
       LPM_UNSPLIT_WAIT: begin
-        if (ports_idle && !esplit_busy) state_d = ctrl_lpm_txn_open ? LPM_DONE : LPM_CLEAR;
+        if (unsplit_done) state_d = ctrl_lpm_txn_open ? LPM_DONE : LPM_CLEAR;
       end
       LPM_EMERGE_SEARCH: begin
         if (search_valid) state_d = child_visible ? LPM_EMERGE_CHILD_READ : LPM_DONE;
@@ -733,7 +734,7 @@ module kc_upd_lpm
   // transaction is open; the settle module clears the freed rows while the engine waits in LPM_CLEAR. A split
   // taken back outside a transaction has already freed its rows, and the abort only opens the clearing
   assign maps_abort = ctrl_all_txn_abort || evac_drop || unsplit_drop;
-  assign unsplit_drop = (state_q == LPM_UNSPLIT_WAIT) && ports_idle && !esplit_busy && !ctrl_lpm_txn_open;
+  assign unsplit_drop = unsplit_done && !ctrl_lpm_txn_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -978,6 +979,7 @@ module kc_upd_lpm
   assign esplit_new = (state_q == LPM_ESPLIT_NEW);
   assign unsplit_old = (state_q == LPM_UNSPLIT_OLD);
   assign unsplit_new = (state_q == LPM_UNSPLIT_NEW);
+  assign unsplit_done = (state_q == LPM_UNSPLIT_WAIT) && ports_idle && !esplit_busy;
   assign esplit_target_key = (plan_kind_q == PLAN_SPLIT) ? pivots.pivot.key : (cmd_key & key_mask(
       VrfKeyLen
   ));
