@@ -211,7 +211,7 @@ Features and checks not finished for release 1.0:
   top-level aging tests check a looser bound than the specification's.
 - Rule IDs are unique only among rules with the same match. Two ACL rules with different matches and one rule ID can
   both win a tie, and the answer then names either.
-- `kc_upd_lpm.sv` (1,316 lines), `kc_upd_lpm_plan.sv` (680 lines) and `kc_upd_ctrl.sv` (634 lines) are longer than
+- `kc_upd_lpm.sv` (1,318 lines), `kc_upd_lpm_plan.sv` (680 lines) and `kc_upd_ctrl.sv` (634 lines) are longer than
   the house limit of about 600 lines.
 - The protocol models leave out the rehash cursor and generation bit, all-or-nothing transactions, chains of more
   than one move, 144-bit entries and L2 copy-on-write (see `doc/protocol.rst`).
