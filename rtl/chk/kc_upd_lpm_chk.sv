@@ -183,7 +183,7 @@ module kc_upd_lpm_chk
   a_unsplit_after_split :
   assert property ((state_q == LPM_UNSPLIT_OLD) |-> esplit_seen_q && (lpm_ctrl_code != RC_OK) &&
       !lpm_ctrl_change);
-  a_unsplit_once :
+  a_unsplit_new_empty :
   assert property ((state_q == LPM_UNSPLIT_OLD) |=> (state_q == LPM_UNSPLIT_NEW) && upd_l1_we &&
       (upd_l1_entry == '0));
   a_unsplit_answer :
