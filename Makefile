@@ -3,8 +3,7 @@ RTL_F   := rtl/kc_alpm.f
 CHK_F   := rtl/kc_alpm_chk.f
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
-# the harness is over 150 MB of generated C++, so it is compiled at -O1 and its cold code at -O0; mutant copies
-# build it at -O0
+# the harness is over 150 MB of generated C++, so it is compiled at -O1 and its cold code at -O0
 TB_OPT   ?= -O1
 UNIT_OPT ?= -O1
 # simulators with line and cover-point counters write one data file per run; make coverage builds them in a
@@ -12,6 +11,15 @@ UNIT_OPT ?= -O1
 COVERAGE ?=
 
 export TMPDIR ?= /tmp
+
+# the generated C++ goes into a fixed number of compile units, whatever the job count, and is compiled through
+# ccache where it is installed, so that a mutant copy of the tree recompiles only the units its fault touches
+OUTPUT_GROUPS := 16
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
 
 VERILATOR := verilator
 
@@ -21,7 +29,7 @@ TB_HDR    := $(wildcard dv/tb/*.h) dv/model/kc_model.h
 TB_VLT    := dv/tb/harness.vlt
 RTL_SRC   := $(shell cat $(RTL_F)) $(shell cat $(CHK_F))
 
-.PHONY: all ci ci-static lint test elab model mutants mutants-top mutants-pending mutants-draw alpm-policy targets lpm-fill-top clean
+.PHONY: all ci ci-static lint test elab model mutants mutants-pending mutants-draw alpm-policy targets lpm-fill-top clean
 
 all: lint test elab
 
@@ -64,7 +72,7 @@ ci-static:
 # C++ is compiled, and the compile joins this make's jobserver.
 $(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(COVERAGE) --cc --exe -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) $(COVERAGE) --cc --exe -j $(JOBS) --output-groups $(OUTPUT_GROUPS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Werror-UNOPTFLAT --top-module $(TOP) -Mdir $(BUILD)/tb -o V$(TOP) \
 	  $(TB_VLT) -f $(RTL_F) -f $(CHK_F) \
 	  -CFLAGS "-std=c++17 -DVL_USER_FATAL -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
@@ -72,7 +80,7 @@ $(BUILD)/tb/V$(TOP): $(RTL_SRC) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	$(MAKE) -C $(BUILD)/tb -f V$(TOP).mk OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1 V$(TOP)
 
 # unit testbenches; a coverage build gets a main that also writes the data when the testbench calls exit
-UNIT_BASE := --timing --assert -j $(JOBS) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+UNIT_BASE := --timing --assert -j $(JOBS) --output-groups $(OUTPUT_GROUPS) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
              --CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 ifeq ($(strip $(COVERAGE)),)
 UNIT_FLAGS := --binary $(UNIT_BASE)
@@ -142,15 +150,11 @@ include syn/synth.mk
 include dv/formal/formal.mk
 include dv/cov/coverage.mk
 
-# ci runs the mutants that a unit testbench catches; those caught only at the top level each need a build of the
-# harness and run outside ci
+# every row of the mutant table, each on its own copy of the tree; rows drawn but not yet run once wait in
+# dv/mutants/pending.tsv for make mutants-pending
 mutants:
-	bash dv/mutants/run.sh $(BUILD)/mutants $$(( ($(JOBS) + 1) / 2 )) unit
+	bash dv/mutants/run.sh $(BUILD)/mutants $$(( ($(JOBS) + 1) / 2 )) all
 
-mutants-top:
-	bash dv/mutants/run.sh $(BUILD)/mutants-top $$(( ($(JOBS) + 1) / 2 )) top
-
-# rows drawn but not yet run once
 mutants-pending:
 	bash dv/mutants/run.sh $(BUILD)/mutants-pending $$(( ($(JOBS) + 1) / 2 )) pending
 
