@@ -48,7 +48,8 @@ is hit by a test or listed with its reason.
    * - ``formal``
      - The SymbiYosys tasks of :doc:`formal`.
    * - ``mutants``
-     - The rows of ``dv/mutants/mutants.tsv`` that a unit testbench catches, each on its own copy of the tree.
+     - Every row of ``dv/mutants/mutants.tsv``, each on its own copy of the tree with its own build of the unit
+       testbench or harness that its tests need.
 
 Runs that measure the targets are too long for CI and are listed in ``dv/tests/cases/targets.list``, which ``make
 targets`` runs in parallel with a guard of four hours per run. CI runs shorter forms of the same paths with the same
@@ -285,12 +286,16 @@ with ``shuf`` from the RTL of one unit of ``dv/mutants/units.tsv``, half of them
 that must catch it. ``dv/mutants/run.sh`` applies a fault to a copy of the tree, builds the simulator its tests
 need there and runs them. The product tree is never changed.
 
-``make mutants`` runs the rows that a unit testbench must catch, and this is the set that CI runs. ``make
-mutants-top`` runs the rows that only top-level tests catch. Each of those needs its own build of the top-level
-harness, so they run outside CI, and a build of the harness must hold one of the machine's harness build slots. The
-script wraps each harness build in the command given by the ``HARNESS_LOCK`` environment variable, for example
-``HARNESS_LOCK=<slot command> make JOBS=3 mutants-top``, which runs two rows at a time. Row ids given after the scope
-(``bash dv/mutants/run.sh build/mutants 1 unit M42 M43``) run only those rows.
+``make mutants`` runs every row of the table, and CI runs it after the tests. A row whose tests are top-level tests
+builds the harness in its copy and runs them on seed 1, stopping at the first failure. A unit row builds its unit
+testbench and runs it. The fault goes on the recorded line, or on the only line of the file that holds the old text.
+When the text has moved and is found on several lines, the row is reported as moved and its line must be updated in
+the table, so that no fault lands on a line that does another job. Every Verilator build of the project puts the
+generated C++ into 16 compile units and compiles them through ccache where it is installed, so a copy recompiles
+only the units its fault touches. Builds of the harness and of ``unit_upd_lpm``, the two that need several GB, each
+hold one of three slots (``MUTANT_HEAVY_SLOTS``). Rows drawn but not yet run once are listed in
+``dv/mutants/pending.tsv`` and run with ``make mutants-pending``. They join ``make mutants`` once their first run is
+recorded. Row ids given after the scope (``bash dv/mutants/run.sh build/mutants 1 all M42 M43``) run only those rows.
 
 A row is judged as follows.
 
@@ -301,50 +306,82 @@ A row is judged as follows.
    * - Verdict
      - Meaning
    * - ``KILLED``
-     - A test of the row failed.
-   * - ``SURVIVED``
-     - Every test passed. This fails the target unless ``dv/mutants/waivers.tsv`` waives the row with its reason or
-       ``dv/mutants/known_survivors.tsv`` lists it as a known issue.
+     - A test of the row failed, by a result check, a checker assertion or the testbench's cycle watchdog.
    * - ``EQUIVALENT``
      - Every test passed and the equivalence proof ``dv/mutants/equiv/<id>.ys`` of the row succeeded on the mutated
        copy.
-   * - ``TIMEOUT``
-     - The run passed its wall-clock limit of 15 minutes. This is never counted as a kill, since the testbench's
-       own cycle watchdog is what catches a hang.
-   * - ``NOBUILD``
-     - The copy did not build. This is never counted as a kill. The row leaves the table.
-   * - ``BUILDKILLED``
-     - A compiler or Verilator was killed by a signal, most often for want of memory. This fails the target and the
-       row is run again. It says nothing about the fault.
+   * - ``SURVIVED``
+     - Every test passed and no proof holds. This fails the target unless ``dv/mutants/waivers.tsv`` waives the row
+       or ``dv/mutants/known_survivors.tsv`` lists it as a known issue.
    * - ``NOFAULT``
-     - The row's new text is its old text, so it plants no fault. The row is not run and not counted, and a later
-       draw adds a row to its unit in its place.
-   * - ``GONE``
-     - The recorded text is no longer in the file. The row leaves the table.
+     - The row's new text is its old text, so the copy is the design. It fails the target unless the row is waived.
+   * - ``TIMEOUT``
+     - The run passed its wall-clock limit of 30 minutes. This fails the target and is never counted as a kill.
+   * - ``NOBUILD``
+     - The copy did not build. This fails the target and is never counted as a kill. The row leaves the table.
+   * - ``BUILDKILLED``
+     - A compiler or Verilator was killed by a signal, most often for want of memory. This fails the target and says
+       nothing about the fault.
+   * - ``GONE``, ``MOVED``
+     - The old text is no longer in the file, or is found on several lines but not on the recorded one. This fails
+       the target. A row whose line is gone leaves the table.
+
+At most two rows may be waived, and the target fails when ``waivers.tsv`` holds more. It closes with one line that
+counts the rows run, killed, proved equivalent, waived and listed as known survivors, and the failed checks.
 
 A proof in ``dv/mutants/equiv`` is a Yosys script that run.sh starts in the mutated copy, beside an untouched copy
 of the RTL in ``gold_rtl``. For a fault in combinational code the script matches the two copies of the module net by
 net and proves every match with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. For the reset value of a flop
-that is written before it is read, the script builds a miter of the two copies (``kc_upd_scan_miter.sv``) that
-asserts equal outputs, equal values of every other register and equal values of the mutated flop wherever it is
-read, and proves the assertions by temporal induction from reset. ``kc_resolve_miter.sv`` does the same for the
-resolver. Its data flops have no reset, so a pipeline stage is compared only while it holds a lookup. The scripts of
-M18, M38 and M52 were also run against a fault that changes behaviour, and each fails on it.
+that is written before it is read, the script builds a miter of the two copies that asserts equal outputs, equal
+values of every other register and equal values of the mutated flop wherever it is read, and proves the assertions
+by temporal induction from reset with ``sat -tempinduct``. Flops without a reset start with the same value in both
+copies. Where the mutated value leaves the module through a port, a second proof covers the reader: a miter or a
+check over the reading module shows that it reads the port only when the two copies agree, and the two proofs
+together give equal behaviour of the block in every cycle by induction over the cycles. The scripts of M13, M18,
+M19, M38, M41, M52, M56 and M60 were also run against a fault that changes behaviour, and each fails on it. That of
+M11 was not.
 
 Rows are never redrawn and ids are never reused. A later draw only adds rows, either for units that have none or,
 given a unit, a class and a count (``bash dv/mutants/draw.sh em control 1``), on lines of that unit that no row
 holds yet, with a seed numbered by the rows that the unit and class already have. New rows are listed in
 ``dv/mutants/pending.tsv``, and the table is committed before any of them is run.
 
-Rows M42 to M58 cover the ALPM update engine's plan, entry split, entry merge and L1 default parts, the ACL lanes,
-merge and overflow array, and the resolver merge. Nine of the 17 are on control lines. M42 has been run and is
-killed by ``unit_upd_lpm`` (lookups miss routes that the model finds). M51, M53, M54 and M55 have been run and
-are killed by ``unit_acl_lkp`` (ACL results differ from the testbench's priority scan, or for M53 and M55 a checker
-assertion fails). M52 survives ``unit_acl_lkp`` and is proved equivalent by ``M52.ys``. M56 survives
-``unit_acl_lkp`` with no proof yet and is listed in ``dv/mutants/known_survivors.tsv``. M59 is a control row of the
-exact-match lookup, drawn in place of M08. The other new rows have not been run yet.
+Table history
+~~~~~~~~~~~~~
 
-The rows that earlier releases could not settle are judged as follows.
+Rows that left the table, and rows added for them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - History
+   * - M04, M26, M29
+     - The error counters and events of the table memories moved into the shared report module
+       ``kc_tmem_ecc_rpt``. The same three faults went onto the lines that now do that job as M31, M32 and M33.
+       M04 had been killed on its first run. M26 and M29 have no recorded run of their own.
+   * - M12, M16
+     - Killed on their first run (the first release's record: 17 of the 22 rows then drawn killed, M08 and M13
+       waived, M11, M18 and M19 open), then left the table when their lines in ``kc_resolve.sv`` and
+       ``kc_upd_ctrl.sv`` were rewritten.
+   * - M46
+     - Drawn on the end test of the entry split's walk and never run. The walk moved into ``kc_upd_lpm_heavy``,
+       where the same test is the ``step_c`` line, and the same fault (the test of ``zero_c`` inverted) was added
+       there as M61.
+   * - M56
+     - Drawn on the overflow array's compare loop in ``kc_acl_ovf.sv``. The compare moved to ``kc_acl_ovf_cmp``
+       before the row's first run, and the runner then put the fault on the nearest loop with the same text, the
+       payload write loop, which is where M56 has run since (its recorded line now says so). The same fault on the
+       compare loop was added as M60.
+   * - M08
+     - Plants no fault, because the draw script matched the operator on the indented line but not on its stripped
+       text. The row is kept and waived, and M59 was drawn for the exact-match unit in its place.
+
+No row that survived its tests has left the table.
+
+Rows not killed
+~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -353,36 +390,75 @@ The rows that earlier releases could not settle are judged as follows.
    * - Row
      - Verdict
      - Reason
+   * - M08
+     - Waived
+     - The row plants no fault (above).
    * - M11
      - Proved equivalent
      - ``M11.ys``. The extra iteration of the request loop writes past the eight banks, so no request changes.
-   * - M18
-     - Proved equivalent
-     - ``M18.ys``. The two extra iterations read above the four slots of the mask and are overwritten by the first
-       set bit below them.
-   * - M38
-     - Proved equivalent
-     - ``M38.ys``. ``scan_fresh`` is set by the grant of every step before a step read uses it.
    * - M13
      - Proved equivalent
      - ``M13.ys``. ``res_tag`` differs only from reset until the first result, and the specification gives it only
        with a result. The proof compares every other output in every cycle and ``res_tag`` from the first result on.
-   * - M37
-     - Killed by ``unit_upd_scan``
-     - The testbench's controller stand-in starts other work in the cycle in which a step's read data returns, so
-       the scan must drop the row before its first offer. The fault keeps offering the row. ``kc_upd_ctrl`` holds
-       commands and rehash rows for the whole turn, so the top level never reaches this drop.
-   * - M08
-     - No fault
-     - The old and new text are the same. M59 was drawn for the exact-match unit in its place.
+   * - M18
+     - Proved equivalent
+     - ``M18.ys``. The two extra iterations read above the four slots of the mask and are overwritten by the first
+       set bit below them.
    * - M19
-     - Waived
-     - ``add_lane`` is a port of ``kc_upd_em_plan``, so the module alone is not equivalent. It is read only for a
-       plan that follows a decision, and every decision loads it.
+     - Proved equivalent
+     - ``M19.ys``. A miter of the two copies of ``kc_upd_em_plan`` (``kc_upd_em_plan_miter.sv``) proves that every
+       output but ``add_lane`` and every register but ``dec_add_lane_q`` agree in every cycle, and that these two
+       agree once a decision or the end of a chain has loaded the plan. Until then no add mask is set, so
+       ``add_bucket`` agrees as well. A proof over the whole ``kc_upd_em`` (``kc_upd_em_loaded_check.sv``) shows that
+       the plan has been loaded whenever the sequencer is in ``EM_PLAN``. The only reader of ``add_lane`` is
+       ``clr_loc_q`` in ``kc_upd_em``, loaded at ``apply_start`` in ``EM_PLAN``.
+   * - M38
+     - Proved equivalent
+     - ``M38.ys``. ``scan_fresh`` is set by the grant of every step before a step read uses it.
    * - M41
-     - Waived
-     - ``hit_wr_scan`` drives ``hitmem_scan_rvalid`` in reset and in the first cycle after it. The scan shares the
-       reset and reads the flag only in ``ScanRead``, which it cannot reach before a grant.
+     - Proved equivalent
+     - ``M41.ys``. A miter of the two copies of ``kc_hitmem`` (``kc_hitmem_miter.sv``) proves that every output and
+       register agrees in every cycle, except ``hit_wr_scan`` and ``hitmem_scan_rvalid``, which agree from the second
+       cycle after reset. The hit-bit array is cut out of both copies and its read data left free but equal, which
+       is sound because that data is a register of inputs the miter proves equal and of contents that start equal.
+       A second miter (``kc_upd_scan_rvalid_miter.sv``) proves that two copies of ``kc_upd_scan`` whose read valids
+       differ only in reset and the first cycle after it agree in every output and register. ``kc_upd_scan`` is the
+       only reader of the flag in ``kc_alpm`` and shares its reset. The checkers read it too, but only while their
+       assertions are off, and their state does not change.
+   * - M52
+     - Proved equivalent
+     - ``M52.ys``. The extra iteration of the pair loop reads and writes past the last pair.
+   * - M45
+     - Survives, listed
+     - The entry split's walk also counts the valid pivots in the read data of a bank the entry does not use. The
+       pivots that move are chosen again from the entry's own rows, so lookups stay correct, and only the node can
+       differ. That needs an entry with fewer than four full rows to split because every bank it does not use is down
+       to the reserve of 8 free rows, while the read data of such a bank still holds valid pivots from an earlier
+       read. Building that state takes over 150 L1 entries holding rows of one bank, which no unit case does, so the
+       row is listed in ``dv/mutants/known_survivors.tsv``.
+   * - M48, M50
+     - Survive, listed
+     - Each extra loop iteration writes an array of its module one past its last element (``avail`` of
+       ``kc_upd_lpm_emerge``, the covered-entry bits of ``kc_upd_lpm_l1def``), and the front end drops such a write.
+       The rows are believed equivalent, but no proof holds yet: ``equiv_simple`` on ``kc_upd_lpm_emerge`` ran out
+       of memory even after ``opt_merge``.
+   * - M49
+     - Survives, listed
+     - The L1 default length written when a delete leaves an entry with no default is all ones instead of zero. The
+       readers found (the lookup, the entry split and merge, the default sweep) look at the length only while
+       ``def_valid`` is set, but no proof covers every reader yet.
+   * - M56
+     - Proved equivalent
+     - ``M56.ys``. The extra iteration of the payload write loop writes entry 256, which does not exist, and the
+       front end drops a write past the end of an unpacked array. The script merges the identical cells of the two
+       copies with ``opt_merge`` before ``equiv_simple``, which takes each pair of matched registers as starting
+       equal, and covers every output and register of the 256 entries.
+   * - M60
+     - Proved equivalent
+     - ``M60.ys``. The extra iteration of the leaf loop of ``kc_acl_ovf_cmp`` reads entry 16 and writes leaf 16,
+       neither of which exists at the 16 entries that ``kc_acl_ovf`` gives each compare block. The proof takes the
+       first compare block from ``kc_acl_ovf`` and compares the two copies with a SAT miter in which an undefined bit
+       counts as a difference.
 
 Coverage
 --------

@@ -111,13 +111,13 @@ make ci
 ```
 
 This is the command that CI runs (`.ci/run`). It runs `make lint` beside the simulator builds, then `make test`
-with `make elab` and `make formal` beside it at a lower priority, then `make mutants`. Outside CI:
+with `make elab` and `make formal` beside it at a lower priority, then `make mutants`, which runs every row of the
+table of deliberate faults. Outside CI:
 
 | target | runs |
 | --- | --- |
 | `make targets` | the runs of `dv/tests/cases/targets.list`: the LPM fills of the unit testbench and the top level, the full update-rate run, the EM and ACL fills of the unit testbench and the top level, `rehash_traffic` on both seeds, the aging soak under commands, and the second seeds of the directed top-level tests |
 | `make coverage` | the cases of `make test` on simulators built with line, branch and cover-point counters, merged and reported against 90 % |
-| `make mutants-top` | the deliberate faults that only top-level tests catch, each with its own harness build |
 | `make mutants-pending` | the deliberate faults drawn but not yet run once (`dv/mutants/pending.tsv`) |
 | `make model` | the Murphi protocol models (needs rumur) |
 | `make synth`, `make synth-unit UNIT=name` | synthesis and timing of every child and the top, or of one module |
@@ -172,17 +172,18 @@ Features and checks not finished for release 1.0:
   and not as one `make targets`: `acl_fill_s1`, `acl_fill_halving_s1`, `rehash_traffic_s1`, `rehash_traffic_s2`,
   `audit_live_counts_s2`, `audit_digest_s2`, `lpm_vrfs_s2` and `rehash_pause_s2` on the RTL before the change to the
   evacuation of `SET_SPLIT`, and the rest on the release RTL. Every one passed.
-- Mutants: M19 and M41 are waived in `dv/mutants/waivers.tsv`, each with its reason. M56 (an extra iteration of
-  an overflow-array loop of `kc_acl_ovf`) survives `unit_acl_lkp` and has no test or equivalence proof yet (an
-  `equiv_simple` and `equiv_induct` proof of `kc_acl_ovf` alone ran past 30 minutes and is not committed), so it is
-  listed in `dv/mutants/known_survivors.tsv`. M11, M13, M18, M38 and M52 survive their tests and are proved
-  equivalent by the scripts in `dv/mutants/equiv`, M13 from the first result on, because the specification gives
-  `res_tag` only with a result. M13's proof has not yet been shown to fail on a real fault. M37 is killed by
-  `unit_upd_scan`. M08 plants no fault (its new text is its old text), so it is not run and not counted, and M59
-  was drawn for the exact-match unit in its place. M51 to M56 joined the unit scope after their first run. M43 to
-  M50 (except M46, whose line is gone), M57, M58 and M59 have not been run once and wait in
-  `dv/mutants/pending.tsv` outside CI (`make mutants-pending`). The top-level rows M01 to M03, M09 to M11, M13, M20
-  to M22 and M31 (`make mutants-top`) were last run in full on an earlier release.
+- Mutants: `make mutants` runs every row of `dv/mutants/mutants.tsv` in CI. M45 (the entry split's walk taking the
+  pivots of a row the entry does not use) survives `unit_upd_lpm` and has neither a test nor a proof, so it is listed
+  in `dv/mutants/known_survivors.tsv`. The fault can change the split's node only when an entry with fewer than four
+  rows splits because every bank it does not use is down to the reserve, which needs over 150 L1 entries holding
+  rows of one bank. No unit case builds that state, and the lookups stay correct, because the pivots that move are
+  chosen again from the entry's own rows. A formal check of `kc_upd_lpm_esplit` that the walk counts exactly the
+  pivots that are kept or moved would catch it and is not written. M08 plants no fault and is the one waived row.
+  M48, M49 and M50 survive `unit_upd_lpm` on their first runs and are listed too: each is believed equivalent
+  (an array write past its end, which the front end drops, or a default length read only with its valid bit), but
+  no proof holds yet. M11, M13, M18, M19, M38, M41, M52, M56 and M60 are proved equivalent by the scripts in
+  `dv/mutants/equiv`. The rows that left the table and the rows added for them (M60 and M61) are listed in
+  `doc/verification.rst`.
 - The formal proofs do not cover the L1 longest-pivot select or the ACL overflow winner tree, which are checked
   against a linear scan in simulation only. SECDED correction and detection follow from a proof that the encoder and
   decoder equal a reference Hamming code, not from a direct proof over every error pattern.
