@@ -338,7 +338,7 @@ by temporal induction from reset with ``sat -tempinduct``. Flops without a reset
 copies. Where the mutated value leaves the module through a port, a second proof covers the reader: a miter or a
 check over the reading module shows that it reads the port only when the two copies agree, and the two proofs
 together give equal behaviour of the block in every cycle by induction over the cycles. The scripts of M13, M18,
-M19, M38, M41, M52, M56 and M60 were also run against a fault that changes behaviour, and each fails on it. That of
+M19, M38, M41, M50, M52, M56 and M60 were also run against a fault that changes behaviour, and each fails on it. That of
 M11 was not.
 
 Rows are never redrawn and ids are never reused. A later draw only adds rows, either for units that have none or,
@@ -436,12 +436,18 @@ Rows not killed
        to the reserve of 8 free rows, while the read data of such a bank still holds valid pivots from an earlier
        read. Building that state takes over 150 L1 entries holding rows of one bank, which no unit case does, so the
        row is listed in ``dv/mutants/known_survivors.tsv``.
-   * - M48, M50
-     - Survive, listed
-     - Each extra loop iteration writes an array of its module one past its last element (``avail`` of
-       ``kc_upd_lpm_emerge``, the covered-entry bits of ``kc_upd_lpm_l1def``), and the front end drops such a write.
-       The rows are believed equivalent, but no proof holds yet: ``equiv_simple`` on ``kc_upd_lpm_emerge`` ran out
+   * - M48
+     - Survives, listed
+     - The extra iteration writes ``avail`` of ``kc_upd_lpm_emerge`` one past its last bank, and the front end drops
+       such a write. The row is believed equivalent, but no proof holds yet: ``equiv_simple`` on the module ran out
        of memory even after ``opt_merge``.
+   * - M50
+     - Proved equivalent
+     - ``M50.ys``. The extra iteration reads past the 512 L1 entries and writes past the end of the covered-entry
+       bits, so no entry is marked and no write changes. ``equiv_simple`` proves every output and register of
+       ``kc_upd_lpm_l1def`` in about 21 minutes, close to the runner's limit of 30, so the row is also listed in
+       ``known_survivors.tsv`` to be reported as a known survivor if the proof is cut off. The script fails on a
+       fault in the compare of the same loop (``>`` made ``>=``), leaving the 512 covered bits unproven.
    * - M49
      - Survives, listed
      - The L1 default length written when a delete leaves an entry with no default is all ones instead of zero. The
