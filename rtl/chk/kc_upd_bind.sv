@@ -207,3 +207,13 @@ bind kc_upd_ctrl_turn kc_upd_turn_chk u_kc_upd_turn_chk (
     .turn_expired  (turn_expired),
     .share_q       (share_q)
 );
+
+bind kc_upd_em_seq kc_upd_em_rb_chk u_upd_em_rb_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rb_read  ((state_q == EM_RB_READ) && lanes_all_got[0] && (path_depth > BOUND_W'(1))),
+    .rb_row   (lanes_all_buf[0]),
+    .rb_err   (lanes_all_err[0]),
+    .rb_slot  (rb_writer_slot),
+    .rb_writer(rb_writer)
+);

@@ -20,20 +20,21 @@ module kc_upd_cuckoo
     output kc_stash_entry_t                       cuckoo_em_pick_victim,
     input  logic                                  em_cuckoo_pick_take,
 
-    input  logic                                  em_cuckoo_path_clear,
-    input  logic                                  em_cuckoo_path_push,
-    input  logic [             EM_BANK_IDX_W-1:0] em_cuckoo_path_bank,
-    input  logic [                  EM_ROW_W-1:0] em_cuckoo_path_row,
-    input  logic [             EM_SLOT_IDX_W-1:0] em_cuckoo_path_slot,
-    input  logic                                  em_cuckoo_path_pair,
-    input  logic                                  em_cuckoo_path_gen,
-    input  logic                                  em_cuckoo_path_pop,
-    output logic [             EM_BANK_IDX_W-1:0] cuckoo_em_path_bank,
-    output logic [                  EM_ROW_W-1:0] cuckoo_em_path_row,
-    output logic [             EM_SLOT_IDX_W-1:0] cuckoo_em_path_slot,
-    output logic                                  cuckoo_em_path_pair,
-    output logic                                  cuckoo_em_path_gen,
-    output logic [$clog2(CUCKOO_BOUND_MAX+1)-1:0] cuckoo_em_path_depth,
+    input  logic                                             em_cuckoo_path_clear,
+    input  logic                                             em_cuckoo_path_push,
+    input  logic            [             EM_BANK_IDX_W-1:0] em_cuckoo_path_bank,
+    input  logic            [                  EM_ROW_W-1:0] em_cuckoo_path_row,
+    input  logic            [             EM_SLOT_IDX_W-1:0] em_cuckoo_path_slot,
+    input  logic                                             em_cuckoo_path_pair,
+    input  logic                                             em_cuckoo_path_gen,
+    input  logic                                             em_cuckoo_path_pop,
+    output logic            [             EM_BANK_IDX_W-1:0] cuckoo_em_path_bank,
+    output logic            [                  EM_ROW_W-1:0] cuckoo_em_path_row,
+    output logic            [             EM_SLOT_IDX_W-1:0] cuckoo_em_path_slot,
+    output logic                                             cuckoo_em_path_pair,
+    output logic                                             cuckoo_em_path_gen,
+    output logic            [$clog2(CUCKOO_BOUND_MAX+1)-1:0] cuckoo_em_path_depth,
+    output kc_stash_entry_t                                  cuckoo_em_path_prev_victim,
 
     input  logic                                             em_cuckoo_copy_req,
     input  kc_stash_entry_t                                  em_cuckoo_copy_entry,
@@ -67,27 +68,37 @@ module kc_upd_cuckoo
     logic                     gen;
   } kc_cuckoo_step_t;
 
-  logic            [      LFSR_W-1:0] lfsr_q;
-  logic            [      LFSR_W-1:0] lfsr_next;
+  // the entry that a displacement took, as it was in its bucket before the move
+  typedef struct packed {
+    logic                     wide;
+    logic                     is_static;
+    logic [EM_RESULT_W-1:0]   result;
+    logic [EM_KEY_WIDE_W-1:0] key;
+  } kc_cuckoo_victim_t;
 
-  logic            [  LANE_IDX_W-1:0] pick_start;
-  logic            [     EM_CAND-1:0] lane_origin;
-  logic            [    EM_SLOTS-1:0] slot_valid    [   EM_CAND];
-  logic            [    EM_SLOTS-1:0] slot_free     [   EM_CAND];
-  logic            [    EM_SLOTS-1:0] slot_eligible [   EM_CAND];
+  logic              [      LFSR_W-1:0] lfsr_q;
+  logic              [      LFSR_W-1:0] lfsr_next;
 
-  kc_cuckoo_step_t                    path_q        [PATH_DEPTH];
-  logic            [  PATH_CNT_W-1:0] path_depth_q;
-  kc_cuckoo_step_t                    path_top;
+  logic              [  LANE_IDX_W-1:0] pick_start;
+  logic              [     EM_CAND-1:0] lane_origin;
+  logic              [    EM_SLOTS-1:0] slot_valid    [   EM_CAND];
+  logic              [    EM_SLOTS-1:0] slot_free     [   EM_CAND];
+  logic              [    EM_SLOTS-1:0] slot_eligible [   EM_CAND];
 
-  logic            [      COPY_N-1:0] copy_busy_q;
-  logic            [      COPY_N-1:0] copy_armed_q;
-  logic            [COPY_TIMER_W-1:0] copy_timer_q  [    COPY_N];
-  logic            [      COPY_N-1:0] copy_expired;
-  logic                               free_valid;
-  logic            [  COPY_IDX_W-1:0] free_idx;
-  logic                               copy_free_any;
-  logic            [  COPY_IDX_W-1:0] copy_free_idx;
+  kc_cuckoo_step_t                      path_q        [PATH_DEPTH];
+  logic              [  PATH_CNT_W-1:0] path_depth_q;
+  kc_cuckoo_step_t                      path_top;
+  kc_cuckoo_victim_t                    path_victim_q [PATH_DEPTH];
+  kc_cuckoo_victim_t                    path_prev;
+
+  logic              [      COPY_N-1:0] copy_busy_q;
+  logic              [      COPY_N-1:0] copy_armed_q;
+  logic              [COPY_TIMER_W-1:0] copy_timer_q  [    COPY_N];
+  logic              [      COPY_N-1:0] copy_expired;
+  logic                                 free_valid;
+  logic              [  COPY_IDX_W-1:0] free_idx;
+  logic                                 copy_free_any;
+  logic              [  COPY_IDX_W-1:0] copy_free_idx;
 
   // random walk lfsr
   assign lfsr_next = {lfsr_q[LFSR_W-2:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
@@ -213,6 +224,12 @@ module kc_upd_cuckoo
           pair: em_cuckoo_path_pair,
           gen: em_cuckoo_path_gen
       };
+      path_victim_q[PATH_IDX_W'(path_depth_q)] <= '{
+          wide: cuckoo_em_pick_victim.wide,
+          is_static: cuckoo_em_pick_victim.is_static,
+          result: cuckoo_em_pick_victim.result,
+          key: cuckoo_em_pick_victim.key
+      };
     end
   end
 
@@ -223,6 +240,20 @@ module kc_upd_cuckoo
   assign cuckoo_em_path_pair  = path_top.pair;
   assign cuckoo_em_path_gen   = path_top.gen;
   assign cuckoo_em_path_depth = path_depth_q;
+
+  // The slot of the top step holds the entry that the step below displaced, as the chain wrote it there. The
+  // rollback puts that entry back from this copy, so a word that went bad since the move loses nothing.
+  assign path_prev            = path_victim_q[PATH_IDX_W'(path_depth_q-2'd2)];
+
+  always_comb begin
+    cuckoo_em_path_prev_victim           = '0;
+    cuckoo_em_path_prev_victim.state     = ST_VALID;
+    cuckoo_em_path_prev_victim.move_copy = 1'b1;
+    cuckoo_em_path_prev_victim.wide      = path_prev.wide;
+    cuckoo_em_path_prev_victim.is_static = path_prev.is_static;
+    cuckoo_em_path_prev_victim.result    = path_prev.result;
+    cuckoo_em_path_prev_victim.key       = path_prev.key;
+  end
 
   // move copies: one stash write per cycle, frees first
   always_comb begin

@@ -130,6 +130,7 @@ module kc_upd_em_seq
   logic                                 path_pair;
   logic                                 path_gen;
   logic             [      BOUND_W-1:0] path_depth;
+  kc_stash_entry_t                      path_prev_victim;
   logic                                 copy_ack;
   logic             [   COPY_IDX_W-1:0] copy_idx;
   logic                                 copy_arm;
@@ -295,15 +296,9 @@ module kc_upd_em_seq
     logic [EM_SLOT_IDX_W-1:0] even;
     even = {path_slot[1], 1'b0};
     rb_writer_slot = path_pair ? even : path_slot;
-    rb_writer = '0;
-    rb_writer.state = ST_VALID;
-    rb_writer.move_copy = 1'b1;
-    rb_writer.wide = lanes_all_buf[0][rb_writer_slot].wide;
-    rb_writer.is_static = lanes_all_buf[0][rb_writer_slot].is_static;
-    rb_writer.result = lanes_all_buf[0][rb_writer_slot].result;
-    rb_writer.key       = lanes_all_buf[0][rb_writer_slot].wide ?
-        {lanes_all_buf[0][even].key, lanes_all_buf[0][even|2'd1].key} :
-        {{(EM_KEY_WIDE_W - EM_KEY_NARROW_W) {1'b0}}, lanes_all_buf[0][rb_writer_slot].key};
+    // the entry in the slot is the one the step below displaced, taken from the path's copy and never from the
+    // word just read, which may have gone bad since the move wrote it
+    rb_writer = path_prev_victim;
     rb_mask = '0;
     if (path_pair) begin
       rb_mask[even]      = 1'b1;
@@ -434,46 +429,47 @@ module kc_upd_em_seq
   end
 
   kc_upd_cuckoo u_cuckoo (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .em_cuckoo_lane_bank   (lanes_all_bank),
-      .em_cuckoo_lane_row    (lanes_all_buf),
-      .em_cuckoo_lane_err    (lanes_all_err),
-      .em_cuckoo_mover_wide  (mv_wide_q),
-      .em_cuckoo_origin_valid(origin_valid_q),
-      .em_cuckoo_origin_bank (origin_bank_q),
-      .em_cuckoo_origin_row  (origin_row_q),
-      .em_cuckoo_lane_addr   (lanes_all_row),
-      .cuckoo_em_pick_valid  (pick_valid),
-      .cuckoo_em_pick_lane   (pick_lane),
-      .cuckoo_em_pick_slot   (pick_slot),
-      .cuckoo_em_pick_pair   (pick_pair),
-      .cuckoo_em_pick_victim (pick_victim),
-      .em_cuckoo_pick_take   (pick_take),
-      .em_cuckoo_path_clear  ((state_q == EM_IDLE) && ctrl_em_start),
-      .em_cuckoo_path_push   (path_push),
-      .em_cuckoo_path_bank   (lanes_all_bank[pick_lane]),
-      .em_cuckoo_path_row    (lanes_all_row[pick_lane]),
-      .em_cuckoo_path_slot   (ch_disp_slot),
-      .em_cuckoo_path_pair   (pick_pair),
-      .em_cuckoo_path_gen    (lanes_all_buf[pick_lane][pick_slot].gen),
-      .em_cuckoo_path_pop    (path_pop),
-      .cuckoo_em_path_bank   (path_bank),
-      .cuckoo_em_path_row    (path_row),
-      .cuckoo_em_path_slot   (path_slot),
-      .cuckoo_em_path_pair   (path_pair),
-      .cuckoo_em_path_gen    (path_gen),
-      .cuckoo_em_path_depth  (path_depth),
-      .em_cuckoo_copy_req    (ch_copy_req),
-      .em_cuckoo_copy_entry  (ch_victim_q),
-      .cuckoo_em_copy_ack    (copy_ack),
-      .cuckoo_em_copy_idx    (copy_idx),
-      .em_cuckoo_copy_arm    (copy_arm),
-      .em_cuckoo_copy_arm_idx(mv_copy_idx_q),
-      .cuckoo_em_copies_free (copies_free),
-      .cuckoo_stash_we       (seq_em_stash_we),
-      .cuckoo_stash_idx      (seq_em_stash_idx),
-      .cuckoo_stash_entry    (seq_em_stash_entry)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .em_cuckoo_lane_bank       (lanes_all_bank),
+      .em_cuckoo_lane_row        (lanes_all_buf),
+      .em_cuckoo_lane_err        (lanes_all_err),
+      .em_cuckoo_mover_wide      (mv_wide_q),
+      .em_cuckoo_origin_valid    (origin_valid_q),
+      .em_cuckoo_origin_bank     (origin_bank_q),
+      .em_cuckoo_origin_row      (origin_row_q),
+      .em_cuckoo_lane_addr       (lanes_all_row),
+      .cuckoo_em_pick_valid      (pick_valid),
+      .cuckoo_em_pick_lane       (pick_lane),
+      .cuckoo_em_pick_slot       (pick_slot),
+      .cuckoo_em_pick_pair       (pick_pair),
+      .cuckoo_em_pick_victim     (pick_victim),
+      .em_cuckoo_pick_take       (pick_take),
+      .em_cuckoo_path_clear      ((state_q == EM_IDLE) && ctrl_em_start),
+      .em_cuckoo_path_push       (path_push),
+      .em_cuckoo_path_bank       (lanes_all_bank[pick_lane]),
+      .em_cuckoo_path_row        (lanes_all_row[pick_lane]),
+      .em_cuckoo_path_slot       (ch_disp_slot),
+      .em_cuckoo_path_pair       (pick_pair),
+      .em_cuckoo_path_gen        (lanes_all_buf[pick_lane][pick_slot].gen),
+      .em_cuckoo_path_pop        (path_pop),
+      .cuckoo_em_path_bank       (path_bank),
+      .cuckoo_em_path_row        (path_row),
+      .cuckoo_em_path_slot       (path_slot),
+      .cuckoo_em_path_pair       (path_pair),
+      .cuckoo_em_path_gen        (path_gen),
+      .cuckoo_em_path_depth      (path_depth),
+      .cuckoo_em_path_prev_victim(path_prev_victim),
+      .em_cuckoo_copy_req        (ch_copy_req),
+      .em_cuckoo_copy_entry      (ch_victim_q),
+      .cuckoo_em_copy_ack        (copy_ack),
+      .cuckoo_em_copy_idx        (copy_idx),
+      .em_cuckoo_copy_arm        (copy_arm),
+      .em_cuckoo_copy_arm_idx    (mv_copy_idx_q),
+      .cuckoo_em_copies_free     (copies_free),
+      .cuckoo_stash_we           (seq_em_stash_we),
+      .cuckoo_stash_idx          (seq_em_stash_idx),
+      .cuckoo_stash_entry        (seq_em_stash_entry)
   );
 
   // hit and age bits: a displaced entry's bits go with its stash copy, and a mover's bits come from its copy. The

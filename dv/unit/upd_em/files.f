@@ -26,6 +26,7 @@ rtl/chk/kc_upd_txn_chk.sv
 rtl/chk/kc_upd_turn_chk.sv
 rtl/chk/kc_upd_em_chk.sv
 rtl/chk/kc_upd_em_move_chk.sv
+rtl/chk/kc_upd_em_rb_chk.sv
 rtl/chk/kc_upd_rehash_chk.sv
 rtl/chk/kc_hitmem_chk.sv
 rtl/chk/kc_upd_bind.sv
