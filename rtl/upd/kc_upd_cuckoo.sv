@@ -34,6 +34,7 @@ module kc_upd_cuckoo
     output logic                                             cuckoo_em_path_pair,
     output logic                                             cuckoo_em_path_gen,
     output logic            [$clog2(CUCKOO_BOUND_MAX+1)-1:0] cuckoo_em_path_depth,
+    input  logic                                             em_cuckoo_path_prev_read,
     output kc_stash_entry_t                                  cuckoo_em_path_prev_victim,
 
     input  logic                                             em_cuckoo_copy_req,
@@ -88,7 +89,7 @@ module kc_upd_cuckoo
   kc_cuckoo_step_t                      path_q        [PATH_DEPTH];
   logic              [  PATH_CNT_W-1:0] path_depth_q;
   kc_cuckoo_step_t                      path_top;
-  kc_cuckoo_victim_t                    path_victim_q [PATH_DEPTH];
+  kc_cuckoo_victim_t                    path_victim;
   kc_cuckoo_victim_t                    path_prev;
 
   logic              [      COPY_N-1:0] copy_busy_q;
@@ -224,12 +225,6 @@ module kc_upd_cuckoo
           pair: em_cuckoo_path_pair,
           gen: em_cuckoo_path_gen
       };
-      path_victim_q[PATH_IDX_W'(path_depth_q)] <= '{
-          wide: cuckoo_em_pick_victim.wide,
-          is_static: cuckoo_em_pick_victim.is_static,
-          result: cuckoo_em_pick_victim.result,
-          key: cuckoo_em_pick_victim.key
-      };
     end
   end
 
@@ -241,9 +236,29 @@ module kc_upd_cuckoo
   assign cuckoo_em_path_gen   = path_top.gen;
   assign cuckoo_em_path_depth = path_depth_q;
 
+  // displaced entries, for the rollback
   // The slot of the top step holds the entry that the step below displaced, as the chain wrote it there. The
-  // rollback puts that entry back from this copy, so a word that went bad since the move loses nothing.
-  assign path_prev            = path_victim_q[PATH_IDX_W'(path_depth_q-2'd2)];
+  // rollback puts that entry back from this copy, so a word that went bad since the move loses nothing. The read
+  // is made when a rollback step starts, and its data hold until the next read.
+  always_comb begin
+    path_victim.wide      = cuckoo_em_pick_victim.wide;
+    path_victim.is_static = cuckoo_em_pick_victim.is_static;
+    path_victim.result    = cuckoo_em_pick_victim.result;
+    path_victim.key       = cuckoo_em_pick_victim.key;
+  end
+
+  kc_sram_1r1w #(
+      .WIDTH($bits(kc_cuckoo_victim_t)),
+      .DEPTH(PATH_DEPTH)
+  ) u_path_victim (
+      .clk  (clk),
+      .re   (em_cuckoo_path_prev_read),
+      .raddr(PATH_IDX_W'(path_depth_q - 2'd2)),
+      .rdata(path_prev),
+      .we   (em_cuckoo_path_push),
+      .waddr(PATH_IDX_W'(path_depth_q)),
+      .wdata(path_victim)
+  );
 
   always_comb begin
     cuckoo_em_path_prev_victim           = '0;

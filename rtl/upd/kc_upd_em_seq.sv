@@ -459,6 +459,7 @@ module kc_upd_em_seq
       .cuckoo_em_path_pair       (path_pair),
       .cuckoo_em_path_gen        (path_gen),
       .cuckoo_em_path_depth      (path_depth),
+      .em_cuckoo_path_prev_read  (state_q == EM_RB_ISSUE),
       .cuckoo_em_path_prev_victim(path_prev_victim),
       .em_cuckoo_copy_req        (ch_copy_req),
       .em_cuckoo_copy_entry      (ch_victim_q),

@@ -20,7 +20,7 @@ async2sync
 sat -tempinduct -prove-asserts -set-at 1 rst_n 0 -set-at 1 gold.cmp_hit_q gate.cmp_hit_q -set-at 1 gold.cmp_free_q gate.cmp_free_q -set-at 1 gold.cmp_err_q gate.cmp_err_q -maxsteps 8 -verify
 design -reset
 
-read_slang --top kc_upd_em_loaded_check rtl/common/kc_pkg.sv rtl/upd/kc_upd_em_pkg.sv rtl/em/kc_em_crc.sv rtl/upd/kc_upd_cuckoo.sv rtl/upd/kc_upd_em_seq.sv rtl/upd/kc_upd_em_plan.sv rtl/upd/kc_upd_em_lanes.sv rtl/upd/kc_upd_em.sv dv/mutants/equiv/kc_upd_em_loaded_check.sv
+read_slang --top kc_upd_em_loaded_check rtl/common/kc_pkg.sv rtl/common/kc_sram_1r1w.sv rtl/upd/kc_upd_em_pkg.sv rtl/em/kc_em_crc.sv rtl/upd/kc_upd_cuckoo.sv rtl/upd/kc_upd_em_seq.sv rtl/upd/kc_upd_em_plan.sv rtl/upd/kc_upd_em_lanes.sv rtl/upd/kc_upd_em.sv dv/mutants/equiv/kc_upd_em_loaded_check.sv
 prep -top kc_upd_em_loaded_check
 flatten
 memory_map
