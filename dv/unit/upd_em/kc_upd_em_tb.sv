@@ -1996,6 +1996,177 @@ module kc_upd_em_tb;
     end
   endfunction
 
+  // the model's answer to a command, worked out on a copy so that the model itself is left as it was
+  function automatic tb_expect model_probe(tb_cmd cmd);
+    tb_model copy;
+    copy = new model;
+    return copy.run(cmd);
+  endfunction
+
+  function automatic bit is_cand(tb_key_t k, int b, int r);
+    logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+    logic [EM_ROW_W-1:0] row[EM_CAND];
+    model.cands(k[EM_KEY_WIDE_W-1:0], k[EM_KEY_WIDE_W], bank, row);
+    for (int c = 0; c < EM_CAND; c++) begin
+      if ((int'(bank[c]) == b) && (int'(row[c]) == r)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A chain that the model rolls back at the bound, whose word of the given move reads uncorrectable when the
+  // rollback reads it. The poison goes on just after the move has written the word, or with late set just after
+  // the rollback step above it has written its row, where the rollback read is the only read that sees it.
+  task automatic rollback_poison_case(int bound, int move, bit entry_wide, bit late,
+                                      output bit found);
+    logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
+    logic [EM_ROW_W-1:0] row[EM_CAND];
+    kc_em_slot_t rows_before[CUCKOO_BOUND_MAX][EM_SLOTS];
+    tb_cmd cmd;
+    tb_expect e;
+    tb_expect e_delete;
+    tb_key_t entry;
+    kc_stash_entry_t new_entry;
+    string what;
+    int b;
+    int r;
+    int stash_free;
+    int target;
+    int unsigned mark;
+    int unsigned waited;
+    bit word_ok;
+    bit rows_ok;
+    bit poison_ok;
+
+    what = $sformatf(
+        "rollback poison, bound %0d move %0d, %0s entry, %0s poison",
+        bound,
+        move,
+        entry_wide ? "wide" : "narrow",
+        late ? "late" : "early"
+    );
+    wait_idle();
+    set_bound(bound);
+
+    // new keys until the model rolls one back at the bound with an entry of the wanted width in the word
+    found = 1'b0;
+    for (int tries = 0; (tries < 24) && !found; tries++) begin
+      bit wide;
+      wide = (move == 1) ? entry_wide : stim_rng.chance(50);
+      cmd  = em_cmd(OP_EM_INSERT, wide, fresh_key(wide), random_value());
+      model.cands(cmd.key, wide, bank, row);
+      for (int c = 0; c < EM_CAND; c++) fill_row_mixed(bank[c], row[c]);
+
+      // a mover that finds room gets its buckets filled, so the next probe walks one move further
+      for (int step = 0; step <= bound + 2; step++) begin
+        tb_key_t last;
+        e = model_probe(cmd);
+        if (!e.chain || e.rolled_back) break;
+        last = e.chain_mover[e.chain_mover.size()-1];
+        model.cands(last[EM_KEY_WIDE_W-1:0], last[EM_KEY_WIDE_W], bank, row);
+        for (int c = 0; c < EM_CAND; c++) fill_row_mixed(bank[c], row[c]);
+      end
+      if (!e.chain || !e.rolled_back || (e.displaced != bound) || !e.new_in_stash) continue;
+      entry = e.chain_mover[move-1];
+      if (entry[EM_KEY_WIDE_W] != entry_wide) continue;
+      b = e.chain_bank[move-1];
+      r = e.chain_row[move-1];
+      found = 1'b1;
+
+      // an early poison must stay out of the bucket reads of later movers, because the model's walk does not
+      // see it
+      if (!late) begin
+        for (int j = move + 1; j <= bound; j++) begin
+          if (is_cand(e.chain_mover[j], b, r)) found = 1'b0;
+        end
+      end
+    end
+    check(found, $sformatf("%s: chain found", what));
+    if (!found) begin
+      set_bound(CUCKOO_BOUND_MAX);
+      return;
+    end
+
+    // rows of the moves and the lowest free overflow entry, before the command
+    for (int j = 0; j < bound; j++) begin
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        rows_before[j][s] = model.slot[e.chain_bank[j]][e.chain_row[j]][s];
+      end
+    end
+    stash_free = -1;
+    for (int i = STASH_OVERFLOW_N - 1; i >= 0; i--) begin
+      if (model.stash[i].state == ST_EMPTY) stash_free = i;
+    end
+
+    mark = u_mem.write_count;
+    e = issue(cmd);
+    // a lookup misses the entry while its only word reads uncorrectable
+    for (int i = e.moved_key.size() - 1; i >= 0; i--) begin
+      if (e.moved_key[i] == entry) begin
+        e.moved_key.delete(i);
+        e.moved_value.delete(i);
+      end
+    end
+
+    // moves write first, then the rollback writes from the last move down
+    target = late ? (2 * bound - move) : move;
+    waited = 0;
+    while ((u_mem.write_count - mark) < target) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WATCHDOG_CYCLES) begin
+        check(1'b0, $sformatf(
+              "%s: %0d row writes, waiting for %0d", what, u_mem.write_count - mark, target));
+        finish_run();
+      end
+    end
+    word_ok = (u_mem.write_count - mark) == target;
+    for (int s = 0; s < EM_SLOTS; s++) begin
+      if (e.chain_mask[move-1][s]) begin
+        kc_em_slot_t x;
+        x = u_mem.slots[b][r][s];
+        word_ok = word_ok && (x.state != ST_EMPTY) && (x.wide == entry_wide) &&
+            (x.upper == (entry_wide && (s % 2 == 1))) &&
+            (x.key == ((entry_wide && (s % 2 == 0)) ? entry[143:72] : entry[71:0])) &&
+            !u_mem.poison[b][r][s];
+        u_mem.poison[b][r][s] = 1'b1;
+      end
+    end
+    wait_idle();
+    check(word_ok, $sformatf("%s: the move's word holds its entry when poisoned", what));
+    check(
+        e.rolled_back && (e.displaced == bound) && (e.code == RC_OK) && e.new_in_stash &&
+              (e.new_stash_idx == stash_free),
+        $sformatf("%s: model rolls back into stash entry %0d", what, stash_free));
+
+    // every slot of every row the chain wrote is as before, and the rollback has rewritten the poisoned word
+    rows_ok = 1'b1;
+    for (int j = 0; j < bound; j++) begin
+      for (int s = 0; s < EM_SLOTS; s++) begin
+        if (u_mem.slots[e.chain_bank[j]][e.chain_row[j]][s] != rows_before[j][s]) begin
+          rows_ok = 1'b0;
+          $display("  move %0d bank %0d row %0d slot %0d: %h, expected %h", j + 1, e.chain_bank[j],
+                   e.chain_row[j], s, u_mem.slots[e.chain_bank[j]][e.chain_row[j]][s],
+                   rows_before[j][s]);
+        end
+      end
+    end
+    check(rows_ok, $sformatf("%s: rows of the chain as before the command", what));
+    poison_ok = 1'b1;
+    for (int s = 0; s < EM_SLOTS; s++) begin
+      if (e.chain_mask[move-1][s] && u_mem.poison[b][r][s]) poison_ok = 1'b0;
+    end
+    check(poison_ok, $sformatf("%s: no poisoned slot left", what));
+    new_entry =
+        model.make_stash(cmd.key, cmd.wide, '{result: cmd.result, is_static: cmd.is_static});
+    check(tb_stash_same(u_stash.entries[stash_free], new_entry), $sformatf(
+          "%s: new key in stash entry %0d", what, stash_free));
+    full_check(what);
+
+    run_and_wait(em_cmd(OP_EM_DELETE, cmd.wide, cmd.key, '0), e_delete);
+    check(e_delete.code == RC_OK, $sformatf("%s: new key deleted again", what));
+    set_bound(CUCKOO_BOUND_MAX);
+  endtask
+
   // chains that succeed, chains that reach the bound, and the stash behind them
   task automatic phase_chain();
     logic [EM_BANK_IDX_W-1:0] bank[EM_CAND];
@@ -2060,6 +2231,22 @@ module kc_upd_em_tb;
     end
     set_bound(CUCKOO_BOUND_MAX);
     full_check("after bound reached");
+  endtask
+
+  // rolled-back chains whose move word reads uncorrectable at the rollback, with 72-bit and 144-bit entries in it
+  task automatic phase_chain_poison();
+    int poisoned_rollbacks;
+    poisoned_rollbacks = 0;
+    for (int bound = 2; bound <= 4; bound++) begin
+      for (int move = ((bound == 2) ? 1 : 2); move < bound; move++) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          bit found;
+          rollback_poison_case(bound, move, variant[0], variant[1], found);
+          poisoned_rollbacks += int'(found);
+        end
+      end
+    end
+    $display("rollbacks with a poisoned move word: %0d", poisoned_rollbacks);
   endtask
 
   // one step of the bit store's scan port on a row: a read, or an aging step that returns the aged bits
@@ -3637,6 +3824,8 @@ module kc_upd_em_tb;
     phase_audit();
     phase_aging();
     share_pass(1'b0);
+    // last, so that the phases before it keep the stimulus they had without it
+    phase_chain_poison();
 
     wait_idle();
     check(command_events == issued, $sformatf(

@@ -244,6 +244,11 @@ package kc_upd_em_tb_pkg;
     bit                                  rolled_back;
     int                                  displaced;
     int                                  row_writes;
+    // row and mover slots of each move in order, and every mover from the new key on
+    int                                  chain_bank     [      $];
+    int                                  chain_row      [      $];
+    logic            [     EM_SLOTS-1:0] chain_mask     [      $];
+    tb_key_t                             chain_mover    [      $];
     // transactions
     bit                                  in_txn;
     bit                                  engine;
@@ -529,6 +534,7 @@ package kc_upd_em_tb_pkg;
       origin  = -1;
       depth   = 0;
       e.chain = 1'b1;
+      e.chain_mover.push_back({wide, key});
       forever begin
         int pos;
         bit compact;
@@ -598,6 +604,10 @@ package kc_upd_em_tb_pkg;
           e.row_writes++;
           e.stash_writes += 2;
           e.displaced++;
+          e.chain_bank.push_back(b);
+          e.chain_row.push_back(r);
+          e.chain_mask.push_back(m_wide ? (EM_SLOTS'(3) << place) : (EM_SLOTS'(1) << place));
+          e.chain_mover.push_back({v.wide, v_key});
           if (m_new) begin
             e.new_lane = vl;
             e.new_slot = place;
