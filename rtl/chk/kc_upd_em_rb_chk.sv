@@ -57,4 +57,8 @@ module kc_upd_em_rb_chk
   assert property (@(posedge clk) disable iff (!chk_live)
     rb_read && chk_word_clean |-> (rb_row[rb_slot].state == ST_VALID) && (rb_writer == chk_word_entry));
 
+  // a rollback step whose word reads uncorrectable, so that only the copy holds the entry
+  c_rb_word_bad :
+  cover property (@(posedge clk) disable iff (!chk_live) rb_read && !chk_word_clean);
+
 endmodule
