@@ -167,6 +167,17 @@ Top-level tests
        at one per cycle of exactly the entries being moved.
    * - ``cuckoo_bound``
      - ``CUCKOO_BOUND`` at 0, 1, 2 and 64, with chains placed at exactly the bound and rolled back one move short.
+   * - ``em_rollback_bad_word``
+     - A 72-bit insert into the eight full buckets of one row of each way, whose chain rolls back at a bound of 3
+       while the word that its first move wrote reads uncorrectable. The injector is armed for slot 15 before the
+       command, which only marks the chain's first row write, and again for the move's slot once that arm is taken.
+       The insert must answer ``OK`` with the key in the stash, every bucket must hold its words from before the
+       command, and lookups of every key of the rows and check-only audits of both rows must equal the model with
+       no ``em_err`` and no uncorrectable slot. The harness reads the EM memory through its backdoor
+       (``dv/tb/tb_backdoor.h``) to confirm that the move's word carries the flip. The variants use 144-bit keys
+       (``_wide``), a transaction (``_txn``), a bound of 8 with the bad word at a move in the middle (``_deep``) and
+       a full stash, where the insert must fail with ``CHAIN_TOO_LONG`` (``_stash_full``). The plusargs ``+wide``,
+       ``+txn``, ``+bound``, ``+move`` and ``+stash_full`` change a preset.
    * - ``rehash_traffic``
      - Rehashes of both ways under lookups and commands, with pauses on a full row and the notices.
    * - ``lpm_basic``

@@ -11,6 +11,7 @@
 
 #include "Vkc_alpm.h"
 #include "Vkc_alpm___024root.h"
+#include "kc_model.h"
 #include "tb_util.h"
 
 namespace tb {
@@ -82,6 +83,68 @@ class L3Backdoor {
   }
 
   Vkc_alpm___024root* root_;
+};
+
+// read-only backdoor into the EM table memory, for watching the slots that a command writes. EM bank b is
+// kc_alpm.u_tmem.g_em_bank[b].u_bank, with its rows split over two sub-banks as in L3; a row is four 111-bit SECDED
+// codewords, slot s in bits [s * 111 +: 111]. No EM word is changed here, because the bank checkers keep a shadow
+// of every EM row and flag a word that changed without a write.
+class EmBackdoor {
+ public:
+  static constexpr int kSlots = 4;
+  static constexpr int kSlotBits = 111;
+  static constexpr int kSlotWords = 4;
+  using Word = std::array<uint32_t, kSlotWords>;
+
+  explicit EmBackdoor(Vkc_alpm* top) : root_(top->rootp) {
+    memories_ = {
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__0__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__0__KET____DOT__u_bank__DOT__g_sub__BRA__1__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__1__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__1__KET____DOT__u_bank__DOT__g_sub__BRA__1__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__2__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__2__KET____DOT__u_bank__DOT__g_sub__BRA__1__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__3__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__3__KET____DOT__u_bank__DOT__g_sub__BRA__1__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__4__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__4__KET____DOT__u_bank__DOT__g_sub__BRA__1__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__5__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__5__KET____DOT__u_bank__DOT__g_sub__BRA__1__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__6__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__6__KET____DOT__u_bank__DOT__g_sub__BRA__1__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__7__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem,
+        &root_->kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__7__KET____DOT__u_bank__DOT__g_sub__BRA__1__KET____DOT__u_sram__DOT__mem,
+    };
+  }
+
+  Word slot_word(int bank, int row, int slot) const {
+    check(bank, row, slot);
+    Word out{};
+    for (int b = 0; b < kSlotBits; ++b)
+      if (bit(bank, row, slot * kSlotBits + b)) out[b / 32] |= 1u << (b % 32);
+    return out;
+  }
+
+  bool slot_empty(int bank, int row, int slot) const {
+    const Word w = slot_word(bank, row, slot);
+    return !(w[0] | w[1] | w[2] | w[3]);
+  }
+
+ private:
+  static void check(int bank, int row, int slot) {
+    if (bank < 0 || bank >= kc::kBanks || row < 0 || row >= kc::kRows || slot < 0 || slot >= kSlots)
+      throw TestFail(format("backdoor access to EM bank %d row %d slot %d is out of range", bank, row, slot));
+  }
+
+  bool bit(int bank, int row, int b) const { return words(bank, row)[b / 32] >> (b % 32) & 1; }
+
+  const uint32_t* words(int bank, int row) const { return (*memories_[bank * 2 + (row & 1)])[row >> 1].data(); }
+
+  using Memory = decltype(Vkc_alpm___024root::kc_alpm__DOT__u_tmem__DOT__g_em_bank__BRA__0__KET____DOT__u_bank__DOT__g_sub__BRA__0__KET____DOT__u_sram__DOT__mem);
+
+  Vkc_alpm___024root* root_;
+  // bank b, sub-bank s at 2 * b + s
+  std::array<Memory*, 2 * kc::kBanks> memories_{};
 };
 
 }  // namespace tb

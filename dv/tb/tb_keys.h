@@ -180,4 +180,19 @@ inline kc::EmKey forge_crc(kc::EmKey key, uint32_t target) {
   return key;
 }
 
+// inverse of the bucket mix, from the nibble table and the rotations of the hash function. the linear step
+// y ^ rotl(y, 7) ^ rotl(y, 19) has order dividing 32, so applying it 31 times inverts it
+inline uint32_t unmix(uint32_t m) {
+  static const uint8_t nibble[16] = {0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE, 0xF, 0x8, 0x4, 0x7, 0x1, 0x2};
+  auto rotate = [](uint32_t x, int n) { return (x << n) | (x >> (32 - n)); };
+  uint32_t y = m;
+  for (int i = 0; i < 31; ++i) y = y ^ rotate(y, 7) ^ rotate(y, 19);
+  uint8_t inverse[16];
+  for (int n = 0; n < 16; ++n) inverse[nibble[n]] = static_cast<uint8_t>(n);
+  uint32_t x = 0;
+  for (int n = 0; n < 8; ++n) x |= static_cast<uint32_t>(inverse[(y >> (4 * n)) & 15]) << (4 * n);
+  if (kc::hash_mix(x) != m) throw TestFail(format("the inverse mix of 0x%08x does not invert hash_mix", m));
+  return x;
+}
+
 }  // namespace tb
