@@ -910,7 +910,10 @@ uint8_t Model::em_command(bool insert, const EmKey& key, uint32_t result, bool i
     if (p.bucket < 0 && !chained) {
       stash_entry = free_stash(w);
       if (stash_entry < 0) {
-        if (!staged) abandon(w);
+        if (staged)
+          abandon_staged(w);
+        else
+          abandon(w);
         return old_index < 0 && bound_ > 0 ? kChainTooLong : kTableFull;
       }
       w.next[kTableSlots + stash_entry] = entry;
@@ -1037,6 +1040,24 @@ void Model::abandon(Work& w) {
   for (auto& state : w.transient) log.transient.push_back(state);
   for (auto& [index, v] : w.next) {
     if (index < kTableSlots) slots_[index] = v;
+  }
+  injection_ = w.injection;
+}
+
+// the same inside a transaction: a slot that the transaction holds a copy of keeps the codeword state in that
+// copy, any other in the table itself, because the rows were written whatever the transaction does next
+void Model::abandon_staged(Work& w) {
+  trace_.writes = w.writes;
+  EpochLog& log = history_.back();
+  for (auto& state : w.before) log.transient.push_back(state);
+  for (auto& state : w.transient) log.transient.push_back(state);
+  for (auto& [index, v] : w.next) {
+    if (index >= kTableSlots) continue;
+    auto held = em_work_.next.find(index);
+    if (held != em_work_.next.end())
+      held->second = v;
+    else
+      slots_[index].err = v.err;
   }
   injection_ = w.injection;
 }

@@ -477,6 +477,7 @@ class Model {
   int free_stash(const Work& w) const;
   void commit(Work& w, const std::vector<int>& settles);
   void abandon(Work& w);
+  void abandon_staged(Work& w);
   bool internal_epoch(uint16_t stamp, uint64_t& number) const;
   uint64_t checked_epoch(uint16_t stamp) const;
   const EpochLog* log_of(uint64_t number) const;
