@@ -263,11 +263,16 @@ whose test still fails, says so, and the README's known-issues list carries it.
      - ``unit_upd_lpm_esplit_fail``, ``unit_upd_lpm_esplit_fail_txn``, ``unit_upd_lpm_esplit_fail_bucket``,
        ``lpm_esplit_fail``.
    * - CR-15
-     - A cuckoo chain is rolled back from a depth of 2 or more, and the row write that put a displaced entry into its
-       new slot took an uncorrectable error. The rollback reads that word, writes it back to the entry's old place as
-       a valid entry with fresh ECC and copies it into a move-reserve stash entry, and the insert answers
-       ``CHAIN_TOO_LONG``.
+     - A cuckoo chain is rolled back from a depth of 2 or more while the word that one of its moves wrote reads
+       uncorrectable (the move's row write took an armed injection, or the word went bad since). The rollback took
+       the displaced entry that it puts back from that word, so it wrote the decoded bits to the entry's old place as
+       a valid entry with fresh ECC, and a committed key was lost or changed without ``em_err``.
      - high
-     - None yet. The rollback needs the displaced entries from a copy the chain keeps, or must leave the word
-       uncorrectable and answer ``UNCORRECTABLE``.
-     - No test yet. Found by reading ``kc_upd_em_seq.sv``.
+     - The chain keeps a copy of every displaced entry beside its path (``kc_upd_cuckoo``, in a RAM wrapper), and
+       each rollback step puts the entry back from that copy. The rollback's write also rewrites the bad word, so no
+       uncorrectable slot is left and the insert answers as after any other rollback. The checker
+       ``kc_upd_em_rb_chk`` compares copy and word in every rollback step whose word reads clean.
+     - ``em_rollback_bad_word`` and its ``_wide``, ``_txn``, ``_deep`` and ``_stash_full`` variants (an armed
+       injection on a move's write), and ``dv/unit/upd_em`` (a move's word poisoned right after the move or right
+       before the rollback reads it, at bounds 2 to 4, with 72- and 144-bit entries). The top-level runs and the unit
+       cases at bounds 3 and 4 fail on the RTL before the fix.

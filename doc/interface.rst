@@ -809,7 +809,9 @@ key took. It reaches its bound when displaced entry ``CUCKOO_BOUND`` has no room
 room and no eligible victim, so the chain makes at most ``CUCKOO_BOUND`` moves (at most 64). It is then rolled back:
 the last displaced entry goes back to its old place, which displaces the entry before it, and so on until entry 1
 takes its old place back from the new key. Each of these writes restores exactly the slots that its displacement
-changed, so afterwards every bucket holds what it held before the command.
+changed, so afterwards every bucket holds what it held before the command. The entries put back come from the
+chain's own copy of each displaced entry, so a slot that the chain wrote and that reads uncorrectable during the
+rollback is restored like any other, and the insert answers as after any rollback.
 
 After a rollback, or when the new key has no eligible victim in any of its buckets, the new key goes to the lowest
 free stash entry among entries 0 to 59. When none is free the insert fails with ``CHAIN_TOO_LONG`` and nothing has
@@ -2069,8 +2071,9 @@ correctable one.
 When the update engine rewrites a row, slots that the command does not change are written back corrected if they were
 correctable and unchanged (still uncorrectable) if they were not, so a detected error is never turned into a clean
 wrong entry. A correctable slot therefore becomes clean at the next write of its row, and an uncorrectable slot stays
-uncorrectable. Only a scrubbing ``AUDIT`` clears an uncorrectable EM, VRF-default or ACL slot (see `Audit`_). Until
-then a key whose buckets hold one can neither be inserted nor deleted.
+uncorrectable. Only a scrubbing ``AUDIT`` clears an uncorrectable EM, VRF-default or ACL slot (see `Audit`_), apart
+from a slot that a cuckoo chain wrote and its rollback restores (see `Cuckoo chain`_). Until then a key whose
+buckets hold one can neither be inserted nor deleted.
 
 Error injection
 ~~~~~~~~~~~~~~~

@@ -274,7 +274,10 @@ Unit testbenches
 same-row read sharing, write forwarding, read-modify-write merging, the poison rule, injection, back-to-back writes of
 one row and the init sweep over random contents. ``dv/unit/upd_em`` checks the update engine against a behavioural
 table memory and its own expected model, in two builds (a full row log and a one-row log for ``TXN_TOO_LARGE``),
-and looks up the key in flight at every epoch still in the pipe in every cycle.
+and looks up the key in flight at every epoch still in the pipe in every cycle. Its last phase rolls back chains of
+bounds 2 to 4 whose move word, holding a 72- or 144-bit entry, is poisoned right after the move or right before the
+rollback reads it, and checks every slot of the chain's rows, the new key's stash entry and that no poisoned slot is
+left.
 
 Formal proofs
 -------------
@@ -548,6 +551,9 @@ the result port, and its assertion ``a_cover_line_aligned`` checks that this del
    * - ``c_chain_*``, ``c_rollback_*``
      - A cuckoo chain is placed after one, two, more than two moves, exactly ``CUCKOO_BOUND`` moves or 64 moves. A
        rollback starts at the bound, or short of it because no entry can be moved.
+   * - ``c_rb_word_bad``
+     - A rollback step from a depth of 2 or more reads the word of a move as uncorrectable, so only the chain's copy
+       holds the entry it puts back.
    * - ``c_txn_rows_*``, ``c_txn_abort_rows``
      - A commit settles 1, 2 to 16, 17 to 255 or all 256 log rows. An abort undoes at least one row.
        ``TXN_TOO_LARGE`` is counted with the receipts.

@@ -10,8 +10,7 @@ Every lookup engine and every maintenance function of the first release is in RT
 builder, exact match, ALPM, ACL, the result merge, multi-command transactions, idle aging with a guaranteed share of
 the maintenance ports, `AUDIT` with scrub, hit bits for the EM and ACL tables, and `SET_SPLIT` with evacuation of live
 buckets. What is not finished for release 1.0 is in [Known issues](#known-issues): the audit's clearing of
-uncorrectable ALPM words, the rollback of a cuckoo chain across an uncorrectable word, the timing of ten children
-and of the top, layout, and the RTL fills of most route sets.
+uncorrectable ALPM words, the timing of ten children and of the top, layout, and the RTL fills of most route sets.
 
 ## Block diagram
 
@@ -150,13 +149,6 @@ Features and checks not finished for release 1.0:
   from it, is specified in `doc/interface.rst` (Clearing LPM words) but not built. The audit reports such words and
   leaves them as stored, so `audit_repair` fails. One uncorrectable pivot also blocks every later command in its L1
   entry until it is rewritten, and every later `SET_SPLIT` that evacuates its family answers `UNCORRECTABLE`.
-- A cuckoo chain that is rolled back reads every displaced entry it puts back from the slot the chain wrote it to.
-  When that word is uncorrectable (the chain's row write took an armed injection, or a soft error hit it), the
-  rollback from a depth of 2 or more writes the decoded word back to the entry's old place as a valid entry with
-  fresh ECC and into a move-reserve stash copy, so a committed key is replaced by one that reads clean, and the
-  insert answers `CHAIN_TOO_LONG` as if nothing had changed. This was found by reading `kc_upd_em_seq.sv` and has not
-  been simulated. The mend needs the displaced entries from a copy the chain keeps, or a rollback that leaves the
-  word uncorrectable and answers `UNCORRECTABLE` (design review CR-15).
 - Timing: 12 of the 22 children of `kc_alpm` are synthesized and timed on this release, every one with positive
   setup and hold slack before placement. `kc_tmem`, `kc_tmem_lpm`, `kc_tmem_acl`, `kc_lpm_l1`, `kc_acl_ovf`,
   `kc_upd_audit`, `kc_upd_audit_mux`, `kc_upd_acl`, `kc_upd_ctrl` and `kc_upd_lpm` are not timed, and the top was
