@@ -148,6 +148,14 @@ inline void expect_hit_drops_flagged(Env& env) {
 }
 
 // seed writes land only while the table is empty
+// CUCKOO_BOUND once the commands in flight have answered, read back and taken by the model
+inline void set_cuckoo_bound(Env& env, int bound) {
+  env.wait_commands();
+  env.write(reg::kCuckooBound, static_cast<uint32_t>(bound));
+  env.expect_reg(reg::kCuckooBound, static_cast<uint32_t>(bound), 0x7f);
+  expect(env.model.cuckoo_bound() == bound, "the model did not take CUCKOO_BOUND");
+}
+
 inline void write_seeds(Env& env, uint32_t a, uint32_t b, bool takes) {
   const uint32_t old_a = env.read(reg::kEmSeedA), old_b = env.read(reg::kEmSeedB);
   env.write(reg::kEmSeedA, a);

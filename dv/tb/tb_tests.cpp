@@ -1354,12 +1354,6 @@ void cuckoo_bound(Env& env) {
   env.start();
   env.write_profile(kNarrow, em_profile(false, 0));
   env.write_profile(kWide, em_profile(true, 20));
-  auto set_bound = [&](uint32_t bound) {
-    env.wait_commands();
-    env.write(reg::kCuckooBound, bound);
-    env.expect_reg(reg::kCuckooBound, bound, 0x7f);
-    expect(env.model.cuckoo_bound() == static_cast<int>(bound), "the model did not take CUCKOO_BOUND");
-  };
   auto code_of = [&](const CommandPtr& command) {
     env.wait_commands();
     env.run(env.rng.range(0, 20));
@@ -1399,7 +1393,7 @@ void cuckoo_bound(Env& env) {
   moving_lookups(env, pool);
 
   // bound 0: no chain; the stash fills and a new key without room fails with TABLE_FULL
-  set_bound(0);
+  set_cuckoo_bound(env, 0);
   for (int i = 0; i < 76; ++i) env.insert(filler[i], env.rng.u32());
   for (int i = 0; i < 16; ++i) env.insert(trap[i], env.rng.u32());
   for (int j = 0; j < 8; ++j) {
@@ -1424,7 +1418,7 @@ void cuckoo_bound(Env& env) {
   size_t filler_next = 41;
   std::vector<size_t> next_own(8, 14);
   for (int bound : {1, 2, 64}) {
-    set_bound(bound);
+    set_cuckoo_bound(env, bound);
 
     // the trap key rolls back after exactly the bound
     expect_trace(code_of(env.insert(trap[trap_next], 3)), rc::kChainTooLong, false, bound, "trap key");
@@ -1477,7 +1471,7 @@ void cuckoo_bound(Env& env) {
          "a 144-bit key with no eligible victim changed a row");
   env.run(100);
 
-  set_bound(0);
+  set_cuckoo_bound(env, 0);
   expect_trace(code_of(env.insert(own[7][next_own[7]], 6)), rc::kTableFull, false, 0, "bound 0 again");
   print_chain_stats(env);
 }

@@ -37,12 +37,6 @@ kc::EmKey key_through(Env& env, bool wide, const kc::Bucket& bucket, const std::
   throw TestFail("no key found through the bucket");
 }
 
-void set_bound(Env& env, uint32_t bound) {
-  env.wait_commands();
-  env.write(reg::kCuckooBound, bound);
-  expect(env.model.cuckoo_bound() == static_cast<int>(bound), "the model did not take CUCKOO_BOUND");
-}
-
 uint8_t code_of(Env& env, const CommandPtr& command) {
   env.wait_commands();
   return env.receipt_of(command).want.code;
@@ -101,7 +95,7 @@ void chain_bound_max(Env& env) {
   lookups_of(env, pool);
 
   // every slot of the region, with no chain and nothing in the stash
-  set_bound(env, 0);
+  set_cuckoo_bound(env, 0);
   std::vector<kc::EmKey> order;
   for (size_t i = 0; i < 24; ++i)
     for (const auto& f : families) order.push_back(f[i]);
@@ -110,7 +104,7 @@ void chain_bound_max(Env& env) {
   expect(env.model.chain_stats().chains == 0, "a chain ran while the region filled");
 
   // a new key and an lfsr state whose walk meets a fresh entry at displacement 64
-  set_bound(env, kc::kCuckooBoundMax);
+  set_cuckoo_bound(env, kc::kCuckooBoundMax);
   std::vector<kc::EmKey> fresh;
   for (const auto& f : families)
     for (const auto& key : f)
@@ -136,11 +130,11 @@ void chain_bound_max(Env& env) {
     if (chosen >= 0) break;
 
     // one displacement shifts the lfsr once; the rolled-back key leaves the stash again
-    set_bound(env, 1);
+    set_cuckoo_bound(env, 1);
     expect(code_of(env, env.insert(fresh[0], 1)) == rc::kOk && env.model.locate(fresh[0]).stash,
            "the key of a one-move chain is not in the stash");
     expect(code_of(env, env.remove(fresh[0])) == rc::kOk, "the stashed key was not deleted");
-    set_bound(env, kc::kCuckooBoundMax);
+    set_cuckoo_bound(env, kc::kCuckooBoundMax);
   }
   expect(chosen >= 0, "no lfsr state gave a walk that meets a fresh entry at displacement 64");
   const kc::Location spot = env.model.locate(last);
@@ -151,7 +145,7 @@ void chain_bound_max(Env& env) {
   std::vector<kc::Bucket> avoid = region;
   const auto exits = same_crc_keys(key_through(env, false, held, avoid), 13, env.rng);
   std::vector<kc::EmKey> outside(exits.begin() + 1, exits.end());
-  set_bound(env, 0);
+  set_cuckoo_bound(env, 0);
   expect(fill_rows(env, outside, outside.size()) == outside.size(), "the outside buckets were not filled");
   expect(code_of(env, env.remove(last)) == rc::kOk, "the entry of displacement 64 was not deleted");
   expect(code_of(env, env.insert(exits[0], env.rng.u32())) == rc::kOk, "the exit key was not inserted");
@@ -163,7 +157,7 @@ void chain_bound_max(Env& env) {
   pool.insert(pool.end(), exits.begin(), exits.end());
   lookups_of(env, pool);
 
-  set_bound(env, kc::kCuckooBoundMax);
+  set_cuckoo_bound(env, kc::kCuckooBoundMax);
   const auto beats = kc::cmd_em_insert(fresh[chosen], 1, false, 0);
   const kc::Trace plan = env.model.trial(beats);
   expect(plan.chain && !plan.rolled_back && plan.displacements == kc::kCuckooBoundMax,
@@ -194,12 +188,12 @@ void chain_no_victim(Env& env) {
   pool.push_back(wide);
   lookups_of(env, pool);
 
-  set_bound(env, 0);
+  set_cuckoo_bound(env, 0);
   expect(code_of(env, env.insert(wide, env.rng.u32())) == rc::kOk, "the 144-bit key was not inserted");
   expect(fill_rows(env, family, 14) == 14, "the buckets were not filled");
   expect(!env.model.locate(wide).stash, "the 144-bit key is in the stash");
 
-  set_bound(env, kc::kCuckooBoundMax);
+  set_cuckoo_bound(env, kc::kCuckooBoundMax);
   int stops = 0;
   for (size_t i = 14; i < family.size() && stops < 3; ++i) {
     const kc::Trace plan = env.model.trial(kc::cmd_em_insert(family[i], 1, false, 0));

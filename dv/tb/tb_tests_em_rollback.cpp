@@ -100,12 +100,6 @@ void pool_lookups(Env& env, std::shared_ptr<std::vector<kc::EmKey>> pool, double
       load);
 }
 
-void set_bound(Env& env, int bound) {
-  env.wait_commands();
-  env.write(reg::kCuckooBound, static_cast<uint32_t>(bound));
-  env.expect_reg(reg::kCuckooBound, static_cast<uint32_t>(bound), 0x7f);
-}
-
 CommandPtr send_alone(Env& env, std::vector<uint64_t> beats, uint8_t code, const std::string& what) {
   auto command = env.send(std::move(beats));
   env.wait_commands();
@@ -117,7 +111,7 @@ CommandPtr send_alone(Env& env, std::vector<uint64_t> beats, uint8_t code, const
 
 // step 1: the eight buckets filled one insert at a time, keys without room in the stash
 void fill(Env& env, Case& c, std::shared_ptr<std::vector<kc::EmKey>> pool) {
-  set_bound(env, 0);
+  set_cuckoo_bound(env, 0);
   const int slots = kc::kBanks * kc::kSlots;
   for (int tries = 0; bucket_slots_used(env, c) < slots; ++tries) {
     expect(tries < 4000, format("the buckets hold %d slots after 4000 keys", bucket_slots_used(env, c)));
@@ -465,7 +459,7 @@ void em_rollback(Env& env, Options preset) {
   std::printf("%zu keys inserted, %d of them in the stash\n", c.keys.size(), stash_used(env, c));
 
   // step 2
-  set_bound(env, o.bound);
+  set_cuckoo_bound(env, o.bound);
   plan_or_shift(env, c, pool);
   env.write(reg::kErrLogClear, 1);
   env.write(reg::kIrqStatus, reg::kIrqCorrected | reg::kIrqUncorrectable);
