@@ -139,7 +139,7 @@ table of deliberate faults. Outside CI:
 | setup slack at 2.5 ns, slow corner, and hold slack, fast corner, before placement | every one positive in the 12 children timed: `kc_hitmem` +680.5 / +35.6 ps (tightest setup), `kc_lpm_lkp` +815.4 / +30.8 ps, `kc_host_regs` +1,191.9 / +36.5 ps, `kc_acl_lkp` +1,201.9 / +30.8 ps, `kc_keybld` +1,340.0 / +35.5 ps, `kc_upd_scan` +1,429.2 / +35.2 ps, `kc_host_cmd` +1,437.5 / +50.9 ps, `kc_em_lkp` +1,519.8 / +30.8 ps, `kc_em_stash` +1,530.5 / +47.1 ps, `kc_acl_hit` +1,586.9 / +36.7 ps, `kc_resolve` +1,759.8 / +47.7 ps, `kc_rst_sync` +1,883.9 / +34.3 ps; the other ten children and the top not timed | at least 0 | `make synth-unit UNIT=name` for each child, see `doc/physical.rst` |
 | RAM macros at full size | 854 (368 `fakeram7_256x256`, 448 `fakeram7_64x256`, 6 `fakeram7_2048x39`, 17 `fakeregfile_128x64`, 15 `fakeregfile_64x64`) | every RAM over 4,096 bits | `make synth` (elaborated netlist), previous release |
 | line and branch coverage of the RTL | not measured on this release; the previous release's partial run (unit testbenches and the first 5 top-level runs) gave 96.1 % of lines, 98.2 % of branches and 55 of 108 cover points hit | 90 %, every cover point | `make coverage` |
-| CI time, 8 cores | 58 minutes (3,472 s) with the whole mutant table, before M50's proof was added, empty HOME and cold compiler cache (see Known issues) | about 30 minutes | `.ci/run` on a clean clone |
+| CI time, 8 cores | 64 minutes (3,837 s) with the whole mutant table, empty HOME and cold compiler cache (see Known issues) | about 30 minutes | `.ci/run` on a clean clone |
 
 ## Known issues
 
@@ -175,8 +175,9 @@ Features and checks not finished for release 1.0:
   array write past its end, which the front end drops, or a default length read only with its valid bit), but no
   proof holds yet (for M49 a miter of `kc_upd_lpm_l1def` alone holds, and that every reader of the L1 entries
   ignores the length is argued from the code, not proved). M11, M13, M18, M19, M38, M41, M50, M52, M56 and M60 are
-  proved equivalent by the scripts in `dv/mutants/equiv`. M50's proof takes about 21 minutes against the runner's
-  limit of 30, so the row is also listed as a known survivor in case the proof is cut off. The rows that left the table and the rows added for them (M60 and M61) are listed in
+  proved equivalent by the scripts in `dv/mutants/equiv`. M50's row took 1,475 s with its proof in the CI run
+  below, against the runner's limit of 30 minutes, so the row is also listed as a known survivor in case the proof is
+  cut off. The rows that left the table and the rows added for them (M60 and M61) are listed in
   `doc/verification.rst`.
 - The formal proofs do not cover the L1 longest-pivot select or the ACL overflow winner tree, which are checked
   against a linear scan in simulation only. SECDED correction and detection follow from a proof that the encoder and
@@ -190,14 +191,13 @@ Features and checks not finished for release 1.0:
   plain one (`unit_acl_lkp` 3.0 times, `unit_hitmem` 1.9 times), so `make test` keeps its own builds. The cover
   points that the full list of runs leaves unhit are not known yet, and each must get a test or a written reason
   before `make coverage` joins CI.
-- CI time: one clean-clone `.ci/run` of this release before M50's proof was added (empty HOME, cold compiler cache)
-  took 58 minutes (3,472 s) on 8 cores, against the aim of about 30, with Yosys proofs of other rows running beside
-  it. `make test` ran 73 runs and the two listed known failures. `make mutants` ran the whole table of 55 rows after
-  them in about 33 minutes: 15 rows each build the top-level harness and 9 the `unit_upd_lpm` testbench, and the
-  proofs of M13 (468 s with its tests) and M11 are the longest rows. M50's proof adds about 21 minutes on one core
-  beside the other rows and was not part of that run. The harness simulates about 400 cycles a second with its
-  checkers, spread over about a hundred generated functions, so no one module dominates. A run on 2 cores, not
-  tried, is estimated at four times as long, past the 120-minute limit.
+- CI time: one clean-clone `.ci/run` of this release (empty HOME, cold compiler cache) took 64 minutes (3,837 s)
+  on 8 cores, against the aim of about 30. Lint, the simulator builds, `make test` (83 runs and the two listed known
+  failures), elab and formal took about 20 minutes, and `make mutants` ran the whole table of 55 rows after them in
+  about 44 minutes: 15 rows each build the top-level harness and 9 the `unit_upd_lpm` testbench, and the rows of
+  M50 (1,475 s with its proof) and M13 (499 s) are the longest. The harness simulates about 400 cycles a second
+  with its checkers, spread over about a hundred generated functions, so no one module dominates. A run on 2 cores,
+  not tried, is estimated at four times as long, past the 120-minute limit.
 - A rehash's placement cannot be predicted by the reference model, so from a `REHASH` until the next reset the
   top-level model checks the keys and results of every lookup but not where entries sit. Inside a transaction the
   model learns a chain's moved entries only from the receipt, so tests that run chains inside transactions can flag a
