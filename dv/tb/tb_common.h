@@ -147,7 +147,6 @@ inline void expect_hit_drops_flagged(Env& env) {
          format("HIT_DROPS is %llu and IRQ_STATUS bit 4 is %d", (unsigned long long)s.values[cnt::kHitDrops], flagged));
 }
 
-// seed writes land only while the table is empty
 // CUCKOO_BOUND once the commands in flight have answered, read back and taken by the model
 inline void set_cuckoo_bound(Env& env, int bound) {
   env.wait_commands();
@@ -156,6 +155,7 @@ inline void set_cuckoo_bound(Env& env, int bound) {
   expect(env.model.cuckoo_bound() == bound, "the model did not take CUCKOO_BOUND");
 }
 
+// seed writes land only while the table is empty
 inline void write_seeds(Env& env, uint32_t a, uint32_t b, bool takes) {
   const uint32_t old_a = env.read(reg::kEmSeedA), old_b = env.read(reg::kEmSeedB);
   env.write(reg::kEmSeedA, a);
