@@ -122,15 +122,37 @@ Synthesis and timing run
 ------------------------
 
 The whole design does not fit in memory as one flat netlist, so ``make synth`` builds it in parts. Every child of
-``kc_alpm`` is synthesized as its own netlist by ``make synth-unit UNIT=<module>``, which is repeated only when one of
-the child's sources, ``syn/config.mk``, ``syn/kc_alpm.sdc`` or ``syn/sta.tcl`` changes. The top is then synthesized
-with its children as black boxes, and the timing is checked on all netlists linked together, so paths that cross
-from one child to another are counted. ``FLOW_HOME`` must name the flow directory of OpenROAD-flow-scripts.
+``kc_alpm`` is synthesized as its own netlist, the top is synthesized with its children as black boxes, and the
+timing is checked on all netlists linked together, so paths that cross from one child to another are counted. Each
+child is also timed on its own against the io budget of the sdc. A netlist is made again only when one of its
+sources or ``syn/config.mk`` changes, and a timing report only when its netlist, ``syn/kc_alpm.sdc`` or
+``syn/sta.tcl`` changes. ``FLOW_HOME`` must name the flow directory of OpenROAD-flow-scripts.
 
-Each synthesis is the flow's ``synth`` step with ``syn/config.mk``: slang front end, ``SYNTH_ARGS = -noabc``,
-hierarchical mapping, the macros as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, corner WC. Each netlist is then timed
-by ``syn/sta.tcl`` in OpenSTA twice, setup at the slow corner (SS libraries) and hold at the fast corner (FF
-libraries). The macro Liberty files have a single corner and are read in both. The results are placed as follows.
+The syntheses and timing runs go in parallel. ``SYN_JOBS`` sets the number of jobs and by default allows one job
+for every 3 GB of memory free at the start, up to the number of cores. Each synthesis is the flow's ``synth`` step
+with ``syn/config.mk``: slang front end, ``SYNTH_ARGS = -noabc``, hierarchical mapping, the macros as
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, corner WC. The top is mapped flat, because it holds a single flop and the
+flow's hierarchy pass cannot size a black box.
+
+Hierarchical mapping buffers a net only inside the module that drives it, so a net that fans out into other modules
+leaves synthesis unbuffered. In ``kc_tmem_lpm`` the write grant of an L3 bank drives 62 pins of its sub-bank
+wrappers and macros (301 fF) from a single NAND2 and alone misses setup by 1.3 ns. The flow buffers such nets only
+after global placement, so ``syn/repair.tcl`` buffers every child's netlist first with OpenROAD's
+``repair_design -pre_placement`` (``buffered.v``), and that netlist is the one timed and linked. The cell counts
+below are those of synthesis, before these buffers. Each netlist is then timed by ``syn/sta.tcl`` in OpenSTA twice, setup
+at the slow corner (SS libraries) and hold at the fast corner (FF libraries). The macro Liberty files have a single
+corner and are read in both. ``make synth`` fails where any netlist has a failing endpoint or a report lacks its
+totals.
+
+OpenSTA gives every input delay a search tag of its own, and the time to seed them grows with the square of their
+number (38 s for 10,000 input bits and 122 s for 20,000 on one unit). The update engines and their multiplexer
+exchange whole table rows with the memories, so several children have tens of thousands of input bits
+(``kc_upd_audit_mux`` has 125,012), and a single run would take hours. ``syn/sta.tcl`` therefore times a netlist
+with more than 8,192 input bits in passes. Each pass applies the whole sdc and then removes the input delays of
+every input outside one slice of 8,192. An input without a delay starts no path in OpenSTA, so a path from an
+input is timed in the one pass that holds its input, and a path from a register in every pass. The report gives
+each endpoint its worst slack over the passes, and an endpoint counts as unconstrained only if it is unconstrained
+in every pass. The other setup checks run once with every input delay in place.
 
 .. list-table::
    :header-rows: 1
@@ -139,11 +161,13 @@ libraries). The macro Liberty files have a single corner and are read in both. T
    * - Path
      - Contents
    * - ``$(BUILD)/synth_units/<module>``
-     - Flow results, logs and reports of one child, ``sta_slow.rpt``, ``sta_fast.rpt`` and ``seconds`` (run time)
+     - Flow results, logs and reports of one child, ``sta_slow.rpt``, ``sta_fast.rpt`` and ``seconds`` (synthesis
+       time)
    * - ``$(BUILD)/synth``
      - The same for the top, the timing of the linked netlists, and ``figures.txt``, one row of figures per netlist
 
-``make synth-units`` runs the same steps on the modules named in ``SYN_UNITS``, which can be any module of the design.
+``make synth-unit UNIT=<module>`` runs the same steps on one module, and ``make synth-units`` on the modules named in
+``SYN_UNITS``. Either can take any module of the design.
 
 Hierarchical mapping
 ~~~~~~~~~~~~~~~~~~~~

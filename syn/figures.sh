@@ -1,17 +1,23 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-# one row a netlist: every child of the top, then the linked top with the children counted in
+# one row a netlist: every child of the top, then the linked top with the children counted in. the exit status
+# is 1 where a netlist has a failing endpoint or a report lacks its totals.
 units_dir=$1
 top_dir=$2
 top=$3
 shift 3
 parts=("$@")
+status=0
 
 slack() {
-  local value
+  local value failing
   value=$(sed -n "s/^worst slack $2 //p" "$1")
-  echo "${value:-none} ($(sed -n 's/^failing endpoints: //p' "$1"))"
+  failing=$(sed -n 's/^failing endpoints: //p' "$1")
+  if [[ -z $value || $failing != 0 ]]; then
+    status=1
+  fi
+  echo "${value:-none} (${failing:-none})"
 }
 
 row() {
@@ -33,3 +39,4 @@ for part in "${parts[@]}"; do
   row "$part" "$stats" "$dir/sta_slow.rpt" "$dir/sta_fast.rpt" "$(cat "$dir/seconds")"
 done
 row "$top linked" "$all_stats" "$top_dir/sta_slow.rpt" "$top_dir/sta_fast.rpt" "$(cat "$top_dir/seconds")"
+exit $status
