@@ -80,7 +80,7 @@ for {set pass 0} {$pass < $passes} {incr pass} {
   foreach line [split $text "\n"] {
     if {[regexp {^  (\S+)$} $line -> endpoint]} {
       incr unconstrained_passes($endpoint)
-    } elseif {$line ne "" && ![regexp {^Warning: There are [0-9]+ unconstrained endpoints\.$} $line]} {
+    } elseif {$line ne "" && ![regexp {^Warning: There (is|are) [0-9]+ unconstrained endpoints?\.$} $line]} {
       error "unexpected line from check_setup: $line"
     }
   }
@@ -92,7 +92,7 @@ foreach endpoint [array names unconstrained_passes] {
   }
 }
 if {[llength $unconstrained] > 0} {
-  puts "Warning: There are [llength $unconstrained] unconstrained endpoints."
+  puts "Warning: [llength $unconstrained] unconstrained endpoints over every pass."
   foreach endpoint [lsort $unconstrained] {
     puts "  $endpoint"
   }
