@@ -15,5 +15,11 @@ link_design $::env(KC_TOP)
 set ::env(KC_PRE_LAYOUT) 1
 read_sdc $::env(KC_SDC)
 
+# The repair times the netlist, and OpenSTA seeds input delays in time that grows with the square of their number
+# (see syn/sta.tcl), so a netlist with more input bits than one timing pass holds is buffered without them.
+set data_inputs [all_inputs -no_clocks]
+if {[llength $data_inputs] > 8192} {
+  unset_input_delay -clock clk $data_inputs
+}
 repair_design -pre_placement
 write_verilog $::env(KC_OUTPUT)
