@@ -147,6 +147,7 @@ alpm-policy:
 
 include dv/acl/acl.mk
 include syn/synth.mk
+include syn/pnr.mk
 include dv/formal/formal.mk
 include dv/cov/coverage.mk
 

@@ -50,3 +50,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # layout
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# make pnr sets KC_LAYOUT_SIZES for the children that are laid out at reduced table sizes
+ifeq ($(KC_LAYOUT_SIZES),1)
+export VERILOG_DEFINES += -D KC_LAYOUT_SIZES
+endif
+
+# floorplan and placement
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.60
+export KC_MIN_CORE_AREA   = 400
+export PRE_FLOORPLAN_TCL  = $(KC_ROOT)/syn/pnr_floorplan.tcl
+
+# Hold is repaired with a margin, because the repair after global routing sees estimated wires and the
+# sign-off sees the extracted ones. Repair takes the worst hold slack over both corners.
+export HOLD_SLACK_MARGIN = 20
