@@ -60,6 +60,12 @@ endif
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.60
 export KC_MIN_CORE_AREA   = 400
+export KC_PORT_PITCH      = 0.08
+
+# Pins go on two layers on every edge, about 18 per um at the placer's closest spacing, because a unit laid out
+# alone has every bus as ports and the router's memory grows with the core that more edge would need.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export PRE_FLOORPLAN_TCL  = $(KC_ROOT)/syn/pnr_floorplan.tcl
 
 # Hold is repaired with a margin, because the repair after global routing sees estimated wires and the

@@ -30,10 +30,11 @@ PNR_ORFS = env -u KC_PRE_LAYOUT TERM=xterm TMPDIR=/tmp $(MAKE) --no-print-direct
 
 .PHONY: pnr pnr-unit pnr-layout pnr-check
 
-# A layout is redone when its sources, the config or the sdc change, and its check when the layout or the check
-# script change.
+# A layout is redone when its sources, the config, the floorplan script or the sdc change, and its check when
+# the layout or the check script change.
 define pnr_unit_rule
-$(PNR_DIR)/$(1)/layout.done: $(shell bash syn/unit_files.sh $(1)) syn/config.mk syn/kc_alpm.sdc
+$(PNR_DIR)/$(1)/layout.done: $(shell bash syn/unit_files.sh $(1)) syn/config.mk syn/pnr_floorplan.tcl \
+  syn/kc_alpm.sdc
 	$$(MAKE) --no-print-directory pnr-layout UNIT=$(1) PNR_INNER=
 
 $(PNR_DIR)/$(1)/pnr_check.rpt: $(PNR_DIR)/$(1)/layout.done syn/pnr_check.tcl
