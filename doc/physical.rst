@@ -136,7 +136,7 @@ flow's hierarchy pass cannot size a black box.
 
 Hierarchical mapping buffers a net only inside the module that drives it, so a net that fans out into other modules
 leaves synthesis unbuffered. In ``kc_tmem_lpm`` the write grant of an L3 bank drives 62 pins of its sub-bank
-wrappers and macros (301 fF) from a single NAND2 and alone misses setup by 1.3 ns. The flow buffers such nets only
+wrappers and macros (301 fF) from a single NAND2, and paths through it missed setup by up to 1.3 ns. The flow buffers such nets only
 after global placement, so ``syn/repair.tcl`` buffers every child's netlist first with OpenROAD's
 ``repair_design -pre_placement`` (``buffered.v``), and that netlist is the one timed and linked. The cell counts
 below are those of synthesis, before these buffers. Each netlist is then timed by ``syn/sta.tcl`` in OpenSTA twice, setup
@@ -223,20 +223,20 @@ and the flop arrays below are larger and stay in flops. The limit is set to 81,9
 Measured figures
 ----------------
 
-The figures below are per netlist before placement, with an ideal clock and without wire load. Setup is checked
-at the slow corner and hold at the fast corner. A slack is the worst over every endpoint of the netlist, the
-input and output budget of ``syn/kc_alpm.sdc`` included, and no endpoint fails unless the table says so.
+The figures below are per child netlist before placement, after the buffering of ``syn/repair.tcl``, with an ideal
+clock and without wire load. Setup is checked at the slow corner and hold at the fast corner. A slack is the worst
+over every endpoint of the netlist, the input and output budget of ``syn/kc_alpm.sdc`` included, and no endpoint
+fails in any row that has figures. Cells, flops, macros and area are those of synthesis, before the buffers. The
+run time is that of synthesis alone, wall-clock on a machine shared with layouts and other syntheses.
 
-Every row was measured on the RTL of this release with ``syn/config.mk`` as it stands, hierarchical mapping
-included, by ``make synth-unit UNIT=<module>``, the step that ``make synth`` runs for each child. ``kc_acl_lkp`` was
-not run again, because none of its sources has changed since ``make synth-unit UNIT=kc_acl_lkp`` measured its row
-with the same set-up. The ``kc_keybld`` netlist was mapped before the row write masks of ``kc_sram_1r1w`` were
-added, which apply only to a RAM with several words in a macro row and leave its profile RAM as it was. Run times
-are wall-clock on a shared machine with a load average of 8 to 36, both timing checks included.
+Every row was measured by the rules of ``make synth`` (``make synth-unit`` for single units) on the RTL of this
+release, with ``syn/config.mk`` as it stood before its layout section was added. That section does not change
+synthesis, but ``make synth`` will make every netlist again on its next run, and the rows were not measured again
+after that change.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 8 16 9 15 10 9
+   :widths: 18 11 9 9 11 12 10 9
 
    * - Netlist
      - Cells
@@ -245,123 +245,376 @@ are wall-clock on a shared machine with a load average of 8 to 36, both timing c
      - Area (um2)
      - Setup slack (ps)
      - Hold slack (ps)
-     - Run time (s)
+     - Synthesis (s)
    * - ``kc_rst_sync``
      - 5
      - 2
      - 0
      - 1
-     - +1,883.9
-     - +34.3
-     - 20
+     - +1,886.8
+     - +33.1
+     - 19
    * - ``kc_keybld``
      - 107,784
      - 6,134
-     - 15 ``fakeregfile_64x64``
+     - 15
      - 15,455
-     - +1,340.0
-     - +35.5
-     - 3,552
+     - +1,330.8
+     - +25.3
+     - 179
    * - ``kc_em_lkp``
      - 21,261
      - 1,737
      - 0
      - 2,534
-     - +1,519.8
-     - +30.8
-     - 258
+     - +1,477.5
+     - +33.1
+     - 126
    * - ``kc_em_stash``
      - 60,777
      - 12,767
      - 0
      - 9,453
-     - +1,530.5
-     - +47.1
-     - 400
+     - +1,447.8
+     - +46.9
+     - 106
+   * - ``kc_tmem``
+     - 208,588
+     - 25,050
+     - 64
+     - 203,977
+     - +1,164.3
+     - +25.4
+     - 370
    * - ``kc_hitmem``
      - 5,036
      - 492
-     - 16 ``fakeregfile_128x64``
+     - 16
      - 5,012
-     - +680.5
-     - +35.6
-     - 63
+     - +1,177.6
+     - +35.9
+     - 49
+   * - ``kc_upd_audit``
+     - 228,258
+     - 3,001
+     - 0
+     - 20,209
+     - +1,149.4
+     - +35.0
+     - 336
+   * - ``kc_upd_audit_mux``
+     - 139,132
+     - 0
+     - 0
+     - 12,902
+     - +635.2
+     - +116.4
+     - 355
+   * - ``kc_upd_lpm -``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     - over 18,000
+   * - ``kc_upd_acl``
+     - 1,224,881
+     - 16,049
+     - 0
+     - 120,663
+     - +833.0
+     - +35.1
+     - 8,846
    * - ``kc_lpm_lkp``
      - 38,278
      - 2,047
      - 0
      - 4,530
-     - +815.4
-     - +30.8
-     - 260
-   * - ``kc_acl_hit``
-     - 52,678
-     - 9,749
+     - +658.7
+     - +33.1
+     - 258
+   * - ``kc_lpm_l1``
+     - 773,402
+     - 123,014
      - 0
-     - 7,937
-     - +1,586.9
-     - +36.7
-     - 399
-   * - ``kc_resolve``
-     - 4,880
-     - 1,471
-     - 0
-     - 829
-     - +1,759.8
-     - +47.7
-     - 25
-   * - ``kc_upd_scan``
-     - 635
-     - 116
-     - 0
-     - 92
-     - +1,429.2
-     - +35.2
-     - 43
-   * - ``kc_host_cmd``
-     - 46,164
-     - 8,359
-     - 0
-     - 6,380
-     - +1,437.5
-     - +50.9
-     - 134
-   * - ``kc_host_regs``
-     - 25,352
-     - 4,845
-     - 0
-     - 3,709
-     - +1,191.9
-     - +36.5
-     - 117
+     - 106,989
+     - +548.3
+     - +47.2
+     - 2,739
+   * - ``kc_tmem_lpm``
+     - 656,690
+     - 73,191
+     - 318
+     - 962,687
+     - +1,030.9
+     - +24.9
+     - 1,269
    * - ``kc_acl_lkp``
      - 265,298
      - 18,089
      - 0
      - 35,332
-     - +1,201.9
-     - +30.8
-     - 5,583
+     - +1,114.1
+     - +33.1
+     - 1,002
+   * - ``kc_acl_ovf``
+     - 924,617
+     - 189,579
+     - 0
+     - 139,058
+     - +1,034.1
+     - +47.0
+     - 3,175
+   * - ``kc_acl_hit``
+     - 52,678
+     - 9,749
+     - 0
+     - 7,937
+     - +1,489.5
+     - +36.7
+     - 256
+   * - ``kc_tmem_acl``
+     - 2,605,759
+     - 348,267
+     - 448
+     - 1,032,970
+     - not timed
+     - not timed
+     - 7,269
+   * - ``kc_resolve``
+     - 4,880
+     - 1,471
+     - 0
+     - 829
+     - +1,723.8
+     - +46.9
+     - 23
+   * - ``kc_upd_ctrl``
+     - 171,639
+     - 10,500
+     - 4
+     - 20,917
+     - +624.8
+     - +6.1
+     - 524
+   * - ``kc_upd_scan``
+     - 635
+     - 116
+     - 0
+     - 92
+     - +1,426.7
+     - +34.9
+     - 22
+   * - ``kc_host_cmd``
+     - 46,164
+     - 8,359
+     - 0
+     - 6,380
+     - +1,449.5
+     - +44.4
+     - 78
+   * - ``kc_host_regs``
+     - 25,352
+     - 4,845
+     - 0
+     - 3,709
+     - +1,190.0
+     - +36.7
+     - 161
 
-Every netlist in the table meets setup and hold. The worst setup path of every child starts or ends at a port, with
-the 500 ps budget of the port counted. The least setup slack is in ``kc_hitmem``, from the exact-match result at
-the input (``em_res_s13``) through the address logic and the write-first bypass compare of its RAM wrapper to
-``u_sram/bypass_data`` (15 gates, arrival 1,800.1 ps). Next is ``kc_lpm_lkp``, from the L2 bucket row at the input
-(``tmem_lpm_l2_lkp_row_s12``) through the pivot pick to ``lpm_pivot_cand_s13`` (25 gates, arrival 1,676.1 ps). The
-worst hold path of every child passes at most one gate, apart from ``kc_hitmem``, where it runs from
-``hit_wr_write`` through three gates to the write enable of a macro.
+The least setup slack is in ``kc_lpm_l1`` (+548.3 ps), followed by ``kc_upd_ctrl`` (+624.8 ps) and
+``kc_upd_audit_mux`` (+635.2 ps). The least hold slack is in ``kc_upd_ctrl`` (+6.1 ps). Before buffering,
+``kc_tmem_lpm`` missed setup by 1,288.7 ps at 2,416 endpoints, every one behind the unbuffered write grant of an L3
+bank, and met it with +1,030.9 ps after.
 
-``make synth`` was started on this release and did not complete in the time available, and the remaining children
-were then run one at a time by ``make synth-unit``. Ten children (``kc_tmem``, ``kc_upd_audit``,
-``kc_upd_audit_mux``, ``kc_upd_lpm``, ``kc_upd_acl``, ``kc_lpm_l1``, ``kc_tmem_lpm``, ``kc_acl_ovf``,
-``kc_tmem_acl`` and ``kc_upd_ctrl``) and the top have no figures with the current RTL and set-up, so the linked
-design has no figures and the paths between children are unchecked. The complete run writes all rows to
-``$(BUILD)/synth/figures.txt``.
+Three parts of ``make synth`` have not completed, so ``make synth`` fails on this release:
+
+* ``kc_upd_lpm`` had not left Yosys after more than five hours, still in the coarse passes before mapping, and has no
+  netlist.
+* ``kc_tmem_acl`` (2,605,759 cells, 348,267 flops, 448 macros) was synthesized, but its buffering in
+  ``syn/repair.tcl`` was stopped twice by the machine running out of memory, at 7.3 GB and 11.3 GB beside other
+  runs, so it is not timed.
+* The top and the timing of the linked netlists need every child, so paths between children are not checked. The
+  children other than ``kc_upd_lpm`` hold 7,561,114 cells together.
+
+Layout
+------
+
+``make pnr`` lays out every child of ``kc_alpm`` on its own with the OpenROAD flow, from the RTL to the flow's
+``finish`` step, and signs off each layout. ``make pnr-unit UNIT=<module>`` does the same for one module. Every unit
+is laid out with ``syn/config.mk`` and ``syn/kc_alpm.sdc`` as they stand, and only the design name differs between
+units. The children past 40,000 cells, listed in ``PNR_REDUCED`` in ``syn/pnr.mk``, are laid out at reduced table
+sizes, which the define ``KC_LAYOUT_SIZES`` selects. ``make pnr`` adds that define to ``VERILOG_DEFINES`` for them and
+refuses such a unit before the flow starts while none of its sources reads the define, because the unit would
+otherwise be laid out at full size. ``KC_PRE_LAYOUT`` is removed from the environment of the flow, so every step from
+the floorplan to the final report times the recovery and removal of the asynchronous clear pins.
+
+``make pnr`` tries every unit, whether or not others fail, and then fails unless every unit was laid out and passed
+its check. Units run side by side, ``PNR_JOBS`` at a time. By default that is as many as the available memory holds
+at ``PNR_MEMORY_GB`` (10 GB) each, at most ``PNR_CORES`` (all cores), and the ``PNR_CORES`` threads are divided between
+the units that run. A unit is laid out again only when one of its sources, ``syn/config.mk``,
+``syn/pnr_floorplan.tcl`` or the sdc changes, and checked again when its layout or ``syn/pnr_check.tcl`` changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Path
+     - Contents
+   * - ``$(BUILD)/pnr/<module>``
+     - Flow results, logs and reports of one unit, ``flow.log``, ``pnr_check.rpt``, ``figures.row`` and ``seconds``
+       (run time of the flow)
+   * - ``$(BUILD)/pnr/figures.txt``
+     - One row of figures per unit, written and printed by ``make pnr``
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+The layout section of ``syn/config.mk`` holds the settings below, shared by every unit. The synthesis settings
+above it are those of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 40 %
+     - Leaves room for the buffers of timing repair and for routing on M2 to M7.
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - The platform's value.
+   * - Minimum core (``KC_MIN_CORE_AREA``)
+     - 400 um2
+     - At 40 %, ``kc_rst_sync`` gets a core of 2 um2, in which detailed placement cannot fit its flops beside the
+       tap cells.
+   * - Pin layers (``IO_PLACER_H``, ``IO_PLACER_V``)
+     - M4 and M6 at the sides, M5 and M7 at top and bottom
+     - A unit laid out alone has every bus as ports, ``kc_em_lkp`` 3,975 of them. Two layers an edge give about 18
+       pin positions per um at the placer's closest spacing of two tracks, where M4 and M5 alone give about 10.
+   * - Core edge per port (``KC_PORT_PITCH``)
+     - 0.08 um
+     - Uses about 70 % of the pin positions, which leaves tracks for the wires that leave the pins.
+   * - ``MACRO_PLACE_HALO``
+     - 2 um
+     - The RAM wrappers choose their tiling with the same halo.
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - The repair after global routing sees estimated wires and the sign-off sees extracted ones.
+   * - Routing layers
+     - M2 to M7, clock from M4
+     - The platform's values.
+
+The minimum core and the edge per port are applied by ``syn/pnr_floorplan.tcl``, which the flow runs before it
+creates the floorplan (``PRE_FLOORPLAN_TCL``). Where the core at 40 % would be smaller than either floor, the script
+lowers the utilization of that unit until the core reaches it. Units with a lowered utilization show it in the
+figures below. A larger core is not free, because the detailed router keeps every routing window of a batch in
+memory, so its memory grows with the core area. ``kc_host_regs`` (32,352 nets on a core of 9,249 um2) held 7.0 GB in
+the first routing iteration.
+
+The flow repairs timing after clock tree synthesis and again after global routing. Its hold repair takes the worst
+hold slack of each endpoint over both corners, so the fast corner is repaired together with the slow one and needs
+no setting of its own. The input ``rst_n`` carries the io budget in every unit but ``kc_rst_sync``, and the repair
+buffers its net like any other input.
+
+Sign-off
+~~~~~~~~
+
+``syn/pnr_check.tcl`` runs in OpenROAD on the flow's ``6_final.odb`` with the extracted ``6_final.spef``. It reads
+both corners with the flow's own Liberty script and ``syn/kc_alpm.sdc`` without ``KC_PRE_LAYOUT``, with the clock
+propagated, and writes ``pnr_check.rpt``. A layout passes only if all of the following hold:
+
+* Every signal net with two or more pins has wires.
+* The router's report ``5_route_drc.rpt`` exists and lists no violation, and the last count in the router's log is
+  zero.
+* The worst setup slack and the worst hold slack are at least zero at WC and at BC. Recovery is counted with setup
+  and removal with hold.
+* Every input but the clock has a min and a max input delay, and every output a min and a max output delay, as the
+  constraints stand after they are read.
+* There is exactly one clock and its period is 2,500 ps. The sdc that the flow itself wrote at the end has the same
+  period and no false path to an endpoint.
+
+Electrical limits (slew, capacitance, fanout) are reported and do not decide the result.
+
+Measured layouts
+~~~~~~~~~~~~~~~~
+
+The rows below are the figures of ``make pnr-unit`` for each unit that has been laid out, from
+``$(BUILD)/pnr/<module>/figures.row``. Every one is at full size and passed every check of the sign-off. Slacks are
+in ps, the core area in um2 and the run time is that of the whole flow, wall-clock beside other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 7 10 7 10 9 10 9 8 8
+
+   * - Unit
+     - Cells
+     - Macros
+     - Core (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold BC
+     - Setup BC
+     - Hold WC
+     - DRC
+     - Time (s)
+   * - ``kc_hitmem``
+     - 6,390
+     - 16
+     - 12,743
+     - 41.2
+     - +977.4
+     - +21.6
+     - +1,283.0
+     - +44.7
+     - 0
+     - 3,433
+   * - ``kc_resolve``
+     - 5,550
+     - 0
+     - 2,062
+     - 44.5
+     - +1,701.1
+     - +39.2
+     - +1,854.8
+     - +36.5
+     - 0
+     - 2,165
+   * - ``kc_rst_sync``
+     - 12
+     - 0
+     - 393
+     - 1.5
+     - +1,786.2
+     - +34.1
+     - +1,900.2
+     - +75.3
+     - 0
+     - 221
+   * - ``kc_upd_scan``
+     - 943
+     - 0
+     - 393
+     - 30.0
+     - +1,364.2
+     - +34.4
+     - +1,440.0
+     - +29.6
+     - 0
+     - 409
+
+Every signal net of these units has wires and the router reports no violation.
+
+The other units have no layout on this release. ``kc_em_lkp``, ``kc_host_regs`` and ``kc_lpm_lkp`` are under 40,000
+cells and are laid out at full size, but their runs had not finished. The 15 units of ``PNR_REDUCED`` wait for the
+reduced sizes, because no source reads ``KC_LAYOUT_SIZES`` yet, and ``make pnr-layout`` refuses them. ``make pnr``
+therefore fails on this release.
 
 Not run
 -------
 
-Placement, clock tree synthesis, routing and the layout sign-off have not been run, and ``make pnr`` does not exist
-yet, so no figure here includes wire load, clock skew or hold fixing. The recovery and removal of the synchronized
-reset, which only a layout run checks, are therefore not measured. The gate-level check of the netlist from unknown
-initial state is not run either.
+The reduced table sizes for layout are not built, so 15 children have no layout, and the gate-level check of the
+netlist from unknown initial state is not run. No linked timing of the whole design exists, before or after layout.

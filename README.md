@@ -10,7 +10,8 @@ Every lookup engine and every maintenance function of the first release is in RT
 builder, exact match, ALPM, ACL, the result merge, multi-command transactions, idle aging with a guaranteed share of
 the maintenance ports, `AUDIT` with scrub, hit bits for the EM and ACL tables, and `SET_SPLIT` with evacuation of live
 buckets. What is not finished for release 1.0 is in [Known issues](#known-issues): the audit's clearing of
-uncorrectable ALPM words, the timing of ten children and of the top, layout, and the RTL fills of most route sets.
+uncorrectable ALPM words, the synthesis of `kc_upd_lpm`, the timing of `kc_tmem_acl` and of the linked design, the
+layout of 18 children, and the RTL fills of most route sets.
 
 ## Block diagram
 
@@ -120,6 +121,7 @@ table of deliberate faults. Outside CI:
 | `make mutants-pending` | the deliberate faults drawn but not yet run once (`dv/mutants/pending.tsv`) |
 | `make model` | the Murphi protocol models (needs rumur) |
 | `make synth`, `make synth-unit UNIT=name` | synthesis and timing of every child and the top, or of one module |
+| `make pnr`, `make pnr-unit UNIT=name` | layout and sign-off of every child of `kc_alpm` on its own, or of one module, by the OpenROAD flow with `syn/config.mk` and `syn/kc_alpm.sdc`; the children past 40,000 cells, listed in `PNR_REDUCED` in `syn/pnr.mk`, are to be laid out at the reduced table sizes of the define `KC_LAYOUT_SIZES`, which is not built yet (see Known issues and `doc/physical.rst`) |
 | `make alpm-policy`, `make acl-placement` | the ALPM allocator model and the ACL placement model |
 | `make lpm-fill-top` | the IPv4 fill of the top level alone |
 
@@ -136,7 +138,8 @@ table of deliberate faults. Outside CI:
 | ACL rules held at the top level under lookups, 15 groups of 200 and one of 1,096 | 4,096, first refusal at rule 5,647 | 4,096 | `make targets` (`acl_fill_s1`), run on this release before the change to the evacuation of `SET_SPLIT`, which no ACL path uses |
 | ACL rules held at the top level under lookups, halving group sizes | 4,096 with no refusal | 4,096 | `make targets` (`acl_fill_halving_s1`), run as the row above |
 | ACL rules held before the first failure, allocator model | 4,096 or more in every group layout (worst 4,621) | 4,096 | `make acl-placement` (placement model) |
-| setup slack at 2.5 ns, slow corner, and hold slack, fast corner, before placement | every one positive in the 12 children timed: `kc_hitmem` +680.5 / +35.6 ps (tightest setup), `kc_lpm_lkp` +815.4 / +30.8 ps, `kc_host_regs` +1,191.9 / +36.5 ps, `kc_acl_lkp` +1,201.9 / +30.8 ps, `kc_keybld` +1,340.0 / +35.5 ps, `kc_upd_scan` +1,429.2 / +35.2 ps, `kc_host_cmd` +1,437.5 / +50.9 ps, `kc_em_lkp` +1,519.8 / +30.8 ps, `kc_em_stash` +1,530.5 / +47.1 ps, `kc_acl_hit` +1,586.9 / +36.7 ps, `kc_resolve` +1,759.8 / +47.7 ps, `kc_rst_sync` +1,883.9 / +34.3 ps; the other ten children and the top not timed | at least 0 | `make synth-unit UNIT=name` for each child, see `doc/physical.rst` |
+| setup slack at 2.5 ns, slow corner, and hold slack, fast corner, before placement | every one positive in the 20 children timed, least setup `kc_lpm_l1` +548.3 ps, least hold `kc_upd_ctrl` +6.1 ps; `kc_upd_lpm` not synthesized, `kc_tmem_acl` and the linked top not timed | at least 0 | `make synth` rules, unit by unit (`make synth-unit UNIT=name`), see `doc/physical.rst` |
+| setup and hold slack after layout, slow and fast corners, routing and router DRC | `kc_hitmem`, `kc_resolve`, `kc_rst_sync` and `kc_upd_scan` laid out at full size and passed (least setup +977.4 ps in `kc_hitmem`, least hold +21.6 ps), no unrouted net, no DRC violation; the other 18 children not laid out | every unit passes | `make pnr-unit UNIT=name`, see `doc/physical.rst` |
 | RAM macros at full size | 854 (368 `fakeram7_256x256`, 448 `fakeram7_64x256`, 6 `fakeram7_2048x39`, 17 `fakeregfile_128x64`, 15 `fakeregfile_64x64`) | every RAM over 4,096 bits | `make synth` (elaborated netlist), previous release |
 | line and branch coverage of the RTL | not measured on this release; the previous release's partial run (unit testbenches and the first 5 top-level runs) gave 96.1 % of lines, 98.2 % of branches and 55 of 108 cover points hit | 90 %, every cover point | `make coverage` |
 | CI time, 8 cores | 64 minutes (3,837 s) with the whole mutant table, empty HOME and cold compiler cache (see Known issues) | about 30 minutes | `.ci/run` on a clean clone |
@@ -149,15 +152,21 @@ Features and checks not finished for release 1.0:
   from it, is specified in `doc/interface.rst` (Clearing LPM words) but not built. The audit reports such words and
   leaves them as stored, so `audit_repair` fails. One uncorrectable pivot also blocks every later command in its L1
   entry until it is rewritten, and every later `SET_SPLIT` that evacuates its family answers `UNCORRECTABLE`.
-- Timing: 12 of the 22 children of `kc_alpm` are synthesized and timed on this release, every one with positive
-  setup and hold slack before placement. `kc_tmem`, `kc_tmem_lpm`, `kc_tmem_acl`, `kc_lpm_l1`, `kc_acl_ovf`,
-  `kc_upd_audit`, `kc_upd_audit_mux`, `kc_upd_acl`, `kc_upd_ctrl` and `kc_upd_lpm` are not timed, and the top was
-  neither synthesized nor linked, so no update engine but the scan and no path between children has been checked at
-  400 MHz. Full-width compares over flop arrays remain in the update engines (the ALPM search and L1-default sweep
-  over all 512 L1 entries, the EM stash compare, the ACL row compare) and may need pipelining. The plan steps of the
-  ALPM update engine (64-pivot image, route packing, anchor search, entry split and merge packing) are one cycle each.
-  The reset's recovery and removal are timed only by a layout run, and none has run.
-- Not run on this release: `make pnr`, the gate-level check from unknown state, the LPM and EM fills and the full
+- Timing: 20 of the 22 children of `kc_alpm` are synthesized and timed before placement at full size, every one
+  with positive setup and hold slack. `kc_upd_lpm` had not left Yosys after more than five hours of synthesis and
+  has no netlist. The buffering of `kc_tmem_acl` (2,605,759 cells) before its timing was stopped twice by the machine
+  running out of memory. The top and the linked timing need every child, so no path between children has been
+  checked at 400 MHz, and `make synth` fails. The figures were measured before the layout section was added to
+  `syn/config.mk`, which does not change synthesis, and were not measured again after it. The ALPM update engine's
+  plan steps (64-pivot image, route packing, anchor search, entry split and merge packing) are one cycle each and
+  may need pipelining once `kc_upd_lpm` is timed.
+- Layout: `make pnr` lays out every child on its own and fails on this release. Four children (`kc_hitmem`,
+  `kc_resolve`, `kc_rst_sync` and `kc_upd_scan`) were laid out at full size and pass the sign-off. The layouts of
+  `kc_em_lkp`, `kc_host_regs` and `kc_lpm_lkp` (full size) had not finished. The 15 children past 40,000 cells are
+  to be laid out at the reduced table sizes of the define `KC_LAYOUT_SIZES`, which no source reads yet, so
+  `make pnr` refuses them. The recovery and removal of the synchronized reset are therefore checked only in the
+  four finished layouts.
+- Not run on this release: the gate-level check from unknown state, the LPM and EM fills and the full
   update-rate run of `make targets` (the figures above marked previous release or before the merge are older), the
   RTL fills of the IPv6, many-VRF, skewed, clustered and churn route sets (model only), and the update rate on a
   table filled to 80 % of nominal. The other runs of `make targets` were run once on this release, each on its own
