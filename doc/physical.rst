@@ -430,8 +430,8 @@ bank, and met it with +1,030.9 ps after.
 
 Three parts of ``make synth`` have not completed, so ``make synth`` fails on this release:
 
-* ``kc_upd_lpm`` had not left Yosys after more than five hours, still in the coarse passes before mapping, and has no
-  netlist.
+* ``kc_upd_lpm`` had not left Yosys after more than five hours, still in the optimization passes before mapping,
+  when its run was stopped, so it has no netlist.
 * ``kc_tmem_acl`` (2,605,759 cells, 348,267 flops, 448 macros) was synthesized, but its buffering in
   ``syn/repair.tcl`` was stopped twice by the machine running out of memory, at 7.3 GB and 11.3 GB beside other
   runs, so it is not timed.

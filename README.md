@@ -153,8 +153,8 @@ Features and checks not finished for release 1.0:
   leaves them as stored, so `audit_repair` fails. One uncorrectable pivot also blocks every later command in its L1
   entry until it is rewritten, and every later `SET_SPLIT` that evacuates its family answers `UNCORRECTABLE`.
 - Timing: 20 of the 22 children of `kc_alpm` are synthesized and timed before placement at full size, every one
-  with positive setup and hold slack. `kc_upd_lpm` had not left Yosys after more than five hours of synthesis and
-  has no netlist. The buffering of `kc_tmem_acl` (2,605,759 cells) before its timing was stopped twice by the machine
+  with positive setup and hold slack. `kc_upd_lpm` had not left Yosys after more than five hours of synthesis, still
+  before mapping, when its run was stopped, so it has no netlist. The buffering of `kc_tmem_acl` (2,605,759 cells) before its timing was stopped twice by the machine
   running out of memory. The top and the linked timing need every child, so no path between children has been
   checked at 400 MHz, and `make synth` fails. The figures were measured before the layout section was added to
   `syn/config.mk`, which does not change synthesis, and were not measured again after it. The ALPM update engine's
